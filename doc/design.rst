@@ -1,0 +1,175 @@
+..
+   ============================================================================
+   design.rst : units and the contracts between them
+   ============================================================================
+
+#######################################
+candlewick-VCE Design Description
+#######################################
+
+1 Units
+=======
+
+The block is divided into the units below. Module names take the prefix
+``cwk_vce_``, shared primitives take ``cwk_``. Every unit runs on ``clk`` and
+the synchronized reset. The package ``cwk_vce_pkg`` holds the sizes, records and
+pipeline constants that the units share.
+
+.. table:: Units
+
+   ============  ===============================================================
+   Unit          Function
+   ============  ===============================================================
+   ingress       AXI4-Stream slave, framing checks, bypass, admission, tap reads
+   feq           Four complex multipliers, convergent rounding, 17-bit output
+   canceller     Tone buffer, pair schedule, four MAC lanes, rounding, saturation
+   egress        Order FIFO, result FIFO, AXI4-Stream master
+   coef_store    RAM arbitration, in-flight set, commit lock, epochs, host, zero fill
+   error_former  Pilots, errors, error energy and output power on sync symbols
+   monitor       Verdicts, power estimates, statistics, symbol-end release
+   updater       Pass sequencer, sign-LMS datapath, commit buffer
+   line_ctrl     Line states, commands, effective and joining sets
+   regs          APB4 registers, counters, events and interrupt
+   ============  ===============================================================
+
+The primitives are the 1R1W RAM (``cwk_ram_1r1w``, flops up to 4,096 bits and
+a PDK macro above), the synchronous FIFO (``cwk_fifo_sync``), the two-stage
+complex multiplier (``cwk_cmul``), convergent rounding with saturation
+(``cwk_round_sat``) and the reset synchronizer (``cwk_reset_sync``).
+
+2 Streaming Path
+================
+
+2.1 Admission
+-------------
+
+A beat is registered at the slave port and admitted in the cycle it passes the
+framing checks. In its admission cycle a beat pushes its entry into the egress
+order FIFO, and a beat for the lanes issues its tap read. The first beat of a
+symbol pulses ``ing_lc_sym_start``. The first beat of a tone for the lanes
+pulses ``ing_store_flight_start`` and takes its epoch tag.
+
+A beat is admitted only while the order FIFO has a free entry. The first beat
+of a tone for the lanes also needs ``egr_ing_free`` of at least G,
+``canc_ing_lanes_free``, and no commit pending for its tone. The first beat of
+a symbol also needs ``lc_ing_sym_ready``. Because the order FIFO is the only
+credit, egress backpressure stops admission and never stalls the lanes.
+
+2.2 Slots
+---------
+
+The ingress sends one slot a cycle at most to the FEQ, and the FEQ passes it to
+the canceller. A slot (``slot_meta_t``) carries a beat for the lanes, an abort
+marker, a symbol-end marker, or a beat with a symbol-end marker. A slot issued
+in admission cycle a is valid at the canceller input in cycle a + CANC_LEAD.
+The ingress presents the slot to the FEQ in the cycle in which the beat's tap
+word is on the tap RAM read bus, RAM_RD_LAT cycles after its tap read.
+
+An abort marker closes the tone that is open in the lanes. The ingress sends
+one whenever it finds an error while some but not all beats of a tone have been
+admitted for the lanes. The symbol-end marker follows the symbol's last slot
+and carries the malformed flag.
+
+2.3 Canceller
+-------------
+
+For beat b the lanes run 4G - 1 cycles. In cycle c lane k issues no read of
+its own; the four lanes share one coefficient read at address
+t x S + b x (4G-1) + c, issued RAM_RD_LAT cycles before the lanes need it.
+Every tone is followed by one cycle with no coefficient read.
+
+``canc_ing_lanes_free`` is registered. When it is high in cycle a, a first
+beat admitted in cycle a finds the lanes and the free cycle done when it
+arrives in cycle a + CANC_LEAD. It is low while the open tone still expects a
+beat.
+
+``canc_store_flight_end`` pulses with the tone's index in the cycle the
+canceller issues its last coefficient read, or in the cycle it abandons a tone
+on an abort marker. After that cycle it issues no read of the tone.
+
+The canceller emits results as ``result_t`` records, one a cycle: the G
+result beats of a finished tone on consecutive cycles, one record with
+``aborted`` for an abandoned tone, and each symbol-end marker in order after
+the results of the tones before it. Nothing downstream stalls the results.
+
+2.4 Egress
+----------
+
+The egress holds the order FIFO (EGR_DEPTH entries of ``egr_entry_t``) and a
+result FIFO of the same depth. For the entry at the head:
+
+- a bypass entry leaves with its own data and the bypass flag;
+- an entry with ``abort_before`` first pops the aborted record at the head of
+  the result FIFO;
+- an entry for the lanes waits for a result. An aborted record makes it leave
+  with its own data and the bypass flag, and stays for the tone's other
+  entries. A result beat gives the entry its data and is popped.
+
+``egr_ing_free`` is the number of free order entries, registered, and already
+counts the pushes and pops of the cycle before.
+
+3 Coefficient Store
+===================
+
+3.1 Read Ports
+--------------
+
+The store registers both RAMs' address, enable and write buses, so a client's
+read request in cycle c returns data on the RAM read bus in cycle
+c + RAM_RD_LAT. The canceller's and the ingress's reads always win their port.
+The update pass asks with ``*_rd_req`` and is granted in the same cycle
+(``*_rd_gnt``). Its data is flagged by ``*_rd_valid`` in the cycle it is on the
+bus.
+
+3.2 Flight and Commit
+---------------------
+
+The in-flight set holds at most three tones, entered by
+``ing_store_flight_start`` and left by ``canc_store_flight_end``. The updater
+raises ``upd_store_commit_req`` with the tone and keeps it up until
+``store_upd_commit_gnt``. The store registers the request as pending, which
+holds the tone's first beat at the ingress, and grants it in the first cycle in
+which the tone is not in flight, counting a flight start in that same cycle.
+The updater drives its COEF_WORDS coefficient writes in the cycles after the
+grant, one a cycle, and its tap writes (FEQ tracking) in the same window. The
+commit is pending until its last write.
+
+The epoch counter counts ``upd_store_pass_done`` pulses. The store presents
+the counter, whether a pass runs, and the number of tones already committed to
+the ingress, all three from registers updated together.
+
+3.3 Host Access
+---------------
+
+A host access is presented by the register unit as a request pulse with its
+fields held until ``store_reg_host_done``. Reads take a free read slot. A
+coefficient write waits while its tone is in flight, has a pending commit, or
+has been read and not yet committed by the running pass. A tap write waits
+for the error former's writes.
+
+3.4 Zero Fill
+-------------
+
+When the requested tone count rises above the count in use, the store writes
+zero words to the added tones in free write slots and then offers the new
+count. A lower count is offered at once.
+
+4 Update Path
+=============
+
+The error former watches the result stream. On a sync symbol it forms the
+errors of every result beat, writes the error word to region 1 of the tap RAM
+in the cycle after the beat (the error buffer write always wins its port),
+sums error energy and output power per line, and at the symbol-end marker
+sends its summary to the monitor. The monitor forms the verdict and power
+estimate and sends the verdict to the updater, which starts a pass when any row
+is accepted.
+
+``mon_lc_counts_final`` is high when the monitor has processed the symbol-end
+marker of every symbol that has started. It is low in the cycle after
+``ing_lc_sym_start``, because a one-beat symbol can be followed at once by the
+next symbol's first beat, and ``lc_ing_sym_ready`` follows it without a
+register. The line controller's
+``lc_ing_sym_ready`` is high when that holds and no line update is in
+progress, so the next symbol's effective set is formed only after the previous
+symbol has left the lanes.

@@ -1,0 +1,633 @@
+..
+   ============================================================================
+   interface.rst : ports, formats, memories and registers
+   ============================================================================
+
+###########################################
+candlewick-VCE Interface Specification
+###########################################
+
+1 Design
+========
+
+candlewick-VCE cancels upstream far-end crosstalk between up to 16 lines on
+up to 2,048 tones and equalizes every line. Samples enter on a 128-bit
+AXI4-Stream slave in tone-major order, pass an ingress checker, are equalized
+by a one-tap FEQ, are cancelled by four complex MAC lanes and leave on a
+128-bit AXI4-Stream master. On sync symbols the block compares every output
+with the line's pilot, stores the error, and runs one sign-LMS update pass over
+all tones. Coefficients change one whole tone at a time, so every tone of every
+symbol is computed with the coefficients of one update epoch, whose tag leaves
+with the tone.
+
+The block has one clock, ``clk``, and one asynchronous active-low reset,
+``rst_n``. Both SRAMs sit outside the block. Software controls the block
+through an APB4 slave and receives one interrupt.
+
+The FEQ is applied before the canceller:
+
+.. code-block:: text
+
+   z_j = F_j x_j                                   FEQ, per line and tone
+   y_i = sat16(z_i + round(sum_{j != i} C_ij z_j)) canceller output
+   e_i = y_i - p_i                                 error on sync symbols
+   C_ij <- C_ij - mu_i e_i conj(p_j)               sign-LMS on pilot signs
+
+1.1 Build Options
+-----------------
+
+The build options are package macros, set on the compiler command line. The
+file lists in ``rtl/`` select the shipped builds.
+
+.. table:: Build options
+
+   ========================  =========  ======================================
+   Macro                     Default    Meaning
+   ========================  =========  ======================================
+   CWK_VCE_NUM_LINES         16         Lines (16, 8, 4 or 2)
+   CWK_VCE_MAX_TONES         2048       Largest tone count (power of two, 4 or more)
+   CWK_VCE_JOIN_EN           1          Joining estimator
+   CWK_VCE_FEQ_TRACK_EN      1          FEQ tracking
+   ========================  =========  ======================================
+
+The minimal build sets both options to 0. A tone takes G = ceil(NUM_LINES/4)
+beats. With fewer than four lines a tone still takes one beat, and the sample
+positions of missing lines leave as zero.
+
+2 Ports
+=======
+
+All ports are synchronous to the rising edge of ``clk``. The widths are given
+for the default build.
+
+.. table:: Ports
+
+   ===================  =====  ====  ============================================
+   Port                 Dir    Bits  Function
+   ===================  =====  ====  ============================================
+   clk                  in     1     Clock, 575 MHz
+   rst_n                in     1     Asynchronous reset, active low
+   s_axis_tvalid        in     1     Ingress valid
+   s_axis_tready        out    1     Ingress ready
+   s_axis_tdata         in     128   Ingress beat, four samples
+   s_axis_tuser         in     46    Ingress sideband (Section 3.2)
+   s_axis_tlast         in     1     Last beat of the symbol
+   m_axis_tvalid        out    1     Egress valid
+   m_axis_tready        in     1     Egress ready
+   m_axis_tdata         out    128   Egress beat, four samples
+   m_axis_tuser         out    55    Egress sideband (Section 3.2)
+   m_axis_tlast         out    1     Copy of the beat's ingress TLAST
+   psel                 in     1     APB select
+   penable              in     1     APB enable
+   pwrite               in     1     APB write
+   paddr                in     12    APB byte address
+   pwdata               in     32    APB write data
+   pstrb                in     4     APB write strobes
+   pprot                in     3     APB protection, ignored
+   prdata               out    32    APB read data
+   pready               out    1     APB ready
+   pslverr              out    1     APB error
+   irq                  out    1     Interrupt, active high, level
+   coef_ram_rd_en       out    1     Coefficient RAM read enable
+   coef_ram_rd_addr     out    17    Coefficient RAM read address
+   coef_ram_rd_data     in     128   Coefficient RAM read data, two cycles after the address
+   coef_ram_wr_en       out    1     Coefficient RAM write enable
+   coef_ram_wr_addr     out    17    Coefficient RAM write address
+   coef_ram_wr_data     out    128   Coefficient RAM write data
+   tap_ram_rd_en        out    1     Tap RAM read enable
+   tap_ram_rd_addr      out    14    Tap RAM read address
+   tap_ram_rd_data      in     128   Tap RAM read data, two cycles after the address
+   tap_ram_wr_en        out    1     Tap RAM write enable
+   tap_ram_wr_addr      out    14    Tap RAM write address
+   tap_ram_wr_data      out    128   Tap RAM write data
+   ===================  =====  ====  ============================================
+
+The coefficient RAM address is ``log2(MAX_TONES) + log2(S)`` bits wide, where S
+is the coefficient stride of Section 5.1. The tap RAM address is
+``log2(MAX_TONES) + 3`` bits wide.
+
+3 Stream Format
+===============
+
+3.1 Samples and Beats
+---------------------
+
+A sample is complex with 16-bit two's complement parts, the real part in bits
+[15:0] and the imaginary part in bits [31:16]. A beat carries four samples.
+Line 4b+k of line group b sits in bits [32k+31:32k]. A symbol of N tones is
+sent tone by tone, and within a tone group by group, so it takes G x N beats.
+TLAST is set on the last beat of tone N-1 and on no other beat.
+
+3.2 Sideband
+------------
+
+The ingress TUSER fields are listed in the table below. The egress TUSER
+repeats the ingress fields of the same beat in bits [45:0] and adds two fields.
+
+.. table:: TUSER fields
+
+   ===========  ========  =============================================================
+   Field        Bits      Meaning
+   ===========  ========  =============================================================
+   symbol       [15:0]    Symbol index, constant within a symbol
+   sync         [16]      Sync symbol, set exactly when symbol mod 2^SYNC_LOG2 is 0
+   line_valid   [32:17]   Line-valid mask, bit i for line i, constant within a symbol
+   tone         [43:33]   Tone index of the beat
+   group        [45:44]   Line group of the beat
+   bypass       [46]      Egress only. The beat left unchanged (Section 6)
+   epoch        [54:47]   Egress only. Coefficient epoch tag of the beat (Section 8.5)
+   ===========  ========  =============================================================
+
+Every accepted ingress beat leaves as exactly one egress beat, in order, with
+the same TUSER fields and TLAST.
+
+4 Arithmetic
+============
+
+4.1 Convergent Rounding
+-----------------------
+
+``round(v, n)`` divides the integer v by 2^n and rounds to the nearest integer,
+with ties going to the even integer. ``sat(v, w)`` clamps v to the range of a
+w-bit two's complement number. Real and imaginary parts are treated
+separately everywhere.
+
+4.2 FEQ
+-------
+
+An FEQ tap is a 32-bit word with a 14-bit real mantissa mr in bits [13:0], a
+14-bit imaginary mantissa mi in bits [27:14] and a 4-bit unsigned exponent e in
+bits [31:28]. Its value is F = (mr + j mi) x 2^(e-24). Taps with mr = 4,096,
+mi = 0 and e = 12 give unity, and e = 13 gives two.
+
+With the FEQ enabled, line i of a beat is equalized as
+
+.. code-block:: text
+
+   P  = x_i x (mr + j mi)                 exact, 31-bit parts
+   z_i = sat(round(P, 24 - e), 17)        per part
+
+With the FEQ disabled, z_i = x_i. The FEQ enable is sampled at each symbol
+boundary and holds for the symbol.
+
+4.3 Canceller
+-------------
+
+A coefficient is a complex value with 16-bit parts in units of 2^-(15+s),
+where s is the 3-bit scale of the tone's group (16 consecutive tones form a
+group, tone t belongs to group floor(t/16)). For each output line i
+
+.. code-block:: text
+
+   A_i = sum over j != i of C_ij z_j      exact, 40-bit parts
+   y_i = sat(z_i + round(A_i, 15 + s), 16)
+
+A pair whose output line i or input line j is not effective for the symbol
+(Section 7) adds zero, so a line that is not effective leaves with
+y_i = sat(z_i, 16). The complex product is
+(Cr zr - Ci zi) + j (Cr zi + Ci zr).
+
+An output saturation is counted once for every output sample whose real or
+imaginary part was clamped.
+
+5 Memories
+==========
+
+Both SRAMs are 128-bit 1R1W memories outside the block. Read data appears on
+``*_rd_data`` in the second cycle after the cycle in which ``*_rd_en`` and
+``*_rd_addr`` are presented. A read of an address written in the same cycle
+returns the old data. There is no write mask. The block drives both address
+buses and enables from registers.
+
+5.1 Coefficient RAM
+-------------------
+
+A tone takes W = G x (4G - 1) coefficient words (60 for 16 lines) at stride
+S = 2^ceil(log2 W) (64 for 16 lines). Word w of tone t is at address
+t x S + w, and the words w >= W of a tone are never accessed. Lane k's
+coefficient sits in bits [32k+31:32k] of a word, real part in the low half.
+
+Word w = b x (4G-1) + c holds the coefficients that the lanes apply in cycle c
+after beat b. For lane k let d = 4b + k, p = c if c < d and p = c + 1
+otherwise. Then lane k's coefficient is C_ij with
+
+.. code-block:: text
+
+   i = 4 x floor(p / 4) + k         output line
+   j = 4 x b + (p mod 4)            input line
+
+For 16 lines, word 0 of a tone holds C_0,1, C_1,0, C_2,0 and C_3,0 in lanes 0
+to 3. A lane slot whose output line i is at or above NUM_LINES is written as
+read and never applied.
+
+5.2 Tap RAM
+-----------
+
+The tap RAM holds two regions of MAX_TONES x 4 words. Region 0 holds the FEQ
+taps, region 1 the sync-symbol error buffer.
+
+.. table:: Tap RAM layout
+
+   ========  ===================================  =====================================
+   Region    Address                              Word
+   ========  ===================================  =====================================
+   0         t x 4 + b                            Taps of lines 4b to 4b+3, lane k in [32k+31:32k]
+   1         MAX_TONES x 4 + t x 4 + b            Errors r of lines 4b to 4b+3, as samples
+   ========  ===================================  =====================================
+
+RAM contents are kept across a reset but are not trusted. Software writes a
+line's taps before it sets FEQ_EN or brings the line into service.
+
+5.3 Access Priorities
+---------------------
+
+The canceller's coefficient reads and the ingress's tap reads are served in
+the cycle they are issued. The other clients share the remaining slots in the
+order given below.
+
+.. table:: RAM port priorities
+
+   ===============  ===================================================
+   Port             Order
+   ===============  ===================================================
+   Coefficient rd   canceller, host, update pass
+   Tap rd           ingress, host, update pass
+   Coefficient wr   commit burst, zero fill, host
+   Tap wr           error buffer, commit, host
+   ===============  ===================================================
+
+After every tone the canceller leaves one cycle free on the coefficient read
+port, so the host and the update pass are served even when the source never
+pauses.
+
+6 Framing Errors and Bypass
+===========================
+
+The ingress checks every beat against the symbol's expected sequence. A beat is
+in error when any of these holds:
+
+- its tone or group differs from the expected next tone and group;
+- TLAST is set on a beat other than group G-1 of tone N-1, or is missing there;
+- its symbol index, sync flag or line-valid mask differs from the symbol's
+  first beat;
+- its sync flag differs from ``symbol mod 2^SYNC_LOG2 == 0``.
+
+Tones complete before the first error are cancelled normally. From the first
+error to the end of the symbol, the beats of the tone in progress and all later
+beats leave with their ingress data unchanged and the bypass flag set. The
+symbol is counted once as malformed, raises the MALFORMED event and never
+starts an update pass.
+
+A symbol ends at a beat with TLAST, or just before a beat of tone 0 and group 0
+whose symbol index differs from the current symbol's, which then starts the
+next symbol. A symbol whose first beat is not tone 0, group 0 is malformed from
+its first beat. So a missing beat, an extra beat, an early or missing TLAST, a
+wrong tone or group, a changed mask or index, or a false sync flag never
+misaligns later symbols.
+
+Symbol indices need not be consecutive. The tone count N and the FEQ enable
+in force are latched at each symbol boundary.
+
+7 Lines
+=======
+
+7.1 States and the Effective Set
+--------------------------------
+
+Each line has a state (IDLE, JOINING, ACTIVE or FROZEN) and a software mask bit.
+A line is effective for a symbol when it is ACTIVE, unmasked and set in the
+symbol's line-valid mask. Reset puts every line in IDLE and clears every mask
+bit.
+
+The symbol boundary is the cycle in which the first beat of a symbol passes
+the ingress checks. It follows the beat's acceptance at the port by a few
+cycles, or longer when the lanes are busy or when the previous symbol's
+collapse counts are not yet final. The effective set is formed at the boundary
+and holds for the whole symbol.
+
+7.2 Commands
+------------
+
+Software writes a command and a 16-bit line set to LINE_CMD. A command is
+checked against each line's state when it is written, including operations
+already pending, and acts at the next symbol boundary. A command that names a
+line for which the command is illegal, or a line that already has an operation
+of the same kind pending (state or mask), is refused whole. It then raises the
+CMD_ERROR event and changes nothing. Line bits at or above NUM_LINES are
+ignored.
+
+.. table:: Line commands
+
+   ======  =======  =========================  ======================================
+   Op      Name     Legal from                 Effect at the boundary
+   ======  =======  =========================  ======================================
+   0       JOIN     IDLE, FROZEN               Line joins the next join batch
+   1       REJOIN   IDLE, FROZEN               ACTIVE, with the coefficients in RAM
+   2       LEAVE    ACTIVE                     FROZEN, coefficients kept
+   3       MASK     any                        Mask bit set
+   4       UNMASK   any                        Mask bit cleared
+   ======  =======  =========================  ======================================
+
+JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
+batch runs. The joining estimator is not yet built, so this release refuses
+every JOIN with CMD_ERROR.
+
+8 Coefficient Updates
+=====================
+
+8.1 Pilots
+----------
+
+The pilot of line i on tone t of a sync symbol is p_i = A w_i(k) q(t), with
+A = 2^PILOT_SHIFT. w_i(k) is entry (i, k) of the 16 by 16 Sylvester
+Walsh-Hadamard matrix, -1 when the number of set bits of i AND k is odd and +1
+otherwise. The Walsh index k is bits [SYNC_LOG2+3:SYNC_LOG2] of the symbol
+index.
+
+q(t) = qr + j qi with qr, qi in {+1, -1} comes from a 23-bit Fibonacci LFSR
+with polynomial x^23 + x^18 + 1. At tone 0 of every sync symbol the state is
+loaded with PILOT_SEED. A step shifts the state left by one and inserts
+state[22] XOR state[17] at bit 0, and that inserted bit is the step's output.
+Tone t takes steps 2t+1 and 2t+2. Output 1 of the first gives qr = -1, output
+1 of the second gives qi = -1.
+
+8.2 Errors
+----------
+
+For every line and every cancelled tone of a sync symbol
+
+.. code-block:: text
+
+   e_i  = y_i - p_i                          17-bit parts
+   E_i  = sum over tones of (er^2 + ei^2)    error energy, 48 bits
+   r_i  = sat(e_i conj(q(t)), L)             stored in region 1
+   L    = CLIP_JOIN while a join batch runs, else CLIP_TRACK
+
+where sat(v, L) clamps each part to [-L, L]. The error word of tone t and group
+b holds r of lines 4b to 4b+3 as samples. Errors are stored for every line,
+effective or not.
+
+The effective and joining sets of the sync symbol are latched with its errors.
+When a sync symbol starts while an update pass still runs, the SYNC_OVERRUN
+event is raised and counted, its errors are not stored, and it starts no pass.
+
+8.3 Verdict and Power Estimate
+------------------------------
+
+At the end of a sync symbol every line gets a verdict. Row i is accepted when
+the symbol was well formed, had no overrun, and line i was effective or
+joining. The impulse gate of the robustness monitor, which will further refuse
+rows, is not yet built.
+
+The running power estimate P_i of a line is updated on every well-formed sync
+symbol in which the line was effective or joining. With S_i the sum of
+|y_i|^2 over the symbol's tones and n = ceil(log2 N),
+
+.. code-block:: text
+
+   M_i = floor(S_i / 2^n)
+   P_i = M_i                                 first update after reset
+   P_i = P_i + floor((M_i - P_i) / 8)        later updates
+
+P_i is a 32-bit unsigned value (saturating).
+
+8.4 Update Pass
+---------------
+
+A well-formed sync symbol with at least one accepted row starts one update
+pass over its N tones in ascending order. The pass reads each tone's
+coefficient and error words in free read slots, computes the new words and
+commits them. For tone t in group scale s, entry (i, j) with i != j changes
+only when row i is accepted and both lines were effective in the sync
+symbol:
+
+.. code-block:: text
+
+   r'   = sat(r_i, CLIP_TRACK)
+   u    = w_j(k) r'
+   n    = 16 + s - STEP_EXP_i - floor(lead(P_i) / 2) - (BATCH_SHIFT if a batch runs)
+   D    = u x 2^n                  n >= 0
+   D    = round(u, -n)             n < 0
+   C   <- sat(C - floor(C / 2^LEAK_SHIFT) - D, 16)     LEAK_SHIFT > 0
+   C   <- sat(C - D, 16)                               LEAK_SHIFT = 0
+
+lead(P) is the position of the highest set bit of P, and 0 for P = 0. Every
+other entry is written back unchanged. The pass ends after its last tone is
+committed.
+
+8.5 Epochs and Atomic Commit
+----------------------------
+
+The epoch counter E counts finished passes modulo 256 and is 0 after reset. A
+tone is in flight from the cycle its first beat passes the ingress checks until
+the canceller issues its last coefficient read or abandons it. A commit of tone
+t writes all of its coefficient words on consecutive cycles and starts only in
+a cycle in which t is not in flight. While a commit of t is pending, the first
+beat of tone t is held at the ingress. So every tone reads its taps and
+coefficients from one epoch.
+
+A tone's epoch tag is fixed when its first beat passes the checks. While pass
+E+1 runs, the tag is E+1 if the tone has already been committed in this pass
+and E otherwise. Bypassed beats carry the value of E when they pass the
+checks.
+
+9 Registers
+===========
+
+9.1 Access
+----------
+
+The APB4 slave answers every access in its access phase with PREADY high, and
+holds PREADY low while the block is in reset. PSLVERR is raised for unmapped
+addresses, writes to read-only registers and refused writes. A refused write
+changes nothing. Writes honour PSTRB byte by byte, except that LINE_CMD and
+HOST_CMD refuse a write with any strobe low. Reserved bits read as 0 and
+ignore writes. Reads of write-only registers return 0. PPROT is ignored.
+
+9.2 Register Map
+----------------
+
+The registers are listed in the table below. Access RW is read-write, RO
+read-only, WO write-only and W1C write-one-to-clear.
+
+.. table:: Register map
+
+   =======  ================  ======  ==============  ==========================================
+   Offset   Name              Access  Reset           Function
+   =======  ================  ======  ==============  ==========================================
+   0x000    ID                RO      0x5643_4531     Block identifier
+   0x004    BUILD             RO      build           Build options (Section 9.3)
+   0x008    CTRL              RW      0x0000_0000     Bit 0 FEQ_EN
+   0x00C    COUNTER_CLEAR     WO      0               Bit 0 clears the block counters
+   0x010    TONE_COUNT        RW      MAX_TONES       [11:0] tone count N requested
+   0x014    STATUS            RO      0               Bit 0 zero fill, 1 pass, 2 host busy, 3 join batch
+   0x018    TONE_COUNT_CUR    RO      MAX_TONES       [11:0] tone count applied at the next boundary
+   0x01C    SYNC_PERIOD       RW      8               [3:0] SYNC_LOG2, 4 to 12
+   0x020    PILOT_SHIFT       RW      12              [3:0] PILOT_SHIFT, 0 to 14
+   0x024    PILOT_SEED        RW      0x7F_FFFF       [22:0] PRBS seed, not zero
+   0x028    LINE_CMD          WO      0               [15:0] line set, [18:16] op
+   0x02C    LINE_STATE        RO      0               Two bits per line, line i in [2i+1:2i]
+   0x030    LINE_MASK         RO      0               Mask bit per line
+   0x034    LINE_EFFECTIVE    RO      0               Effective set of the current symbol
+   0x038    LINE_PENDING      RO      0               Lines with an operation pending
+   0x040    EVENT_STATUS      W1C     0               Event bits (Section 9.4)
+   0x044    EVENT_ENABLE      RW      0               Event enables, same bits
+   0x060    HOST_ADDR         RW      0               [16:0] word address, bit 31 RAM (1 tap)
+   0x064    HOST_CMD          WO      0               Bit 0 write (1) or read (0), starts the access
+   0x068    HOST_STATUS       RO      0               Bit 0 busy, bit 1 done
+   0x070    HOST_WDATA0-3     RW      0               Write word bits [31:0] to [127:96]
+   0x080    HOST_RDATA0-3     RO      0               Read word bits [31:0] to [127:96]
+   0x0A0    SYMBOL_COUNT      RO      0               Symbols started
+   0x0A4    MALFORMED_COUNT   RO      0               Malformed symbols
+   0x0A8    OVERRUN_COUNT     RO      0               Sync overruns
+   0x0AC    PASS_COUNT        RO      0               Finished update passes
+   0x0B0    LANE_BUSY_COUNT   RO      0               Cycles in which the lanes apply pairs
+   0x0B4    CYCLE_COUNT       RO      0               Cycles since reset or clear
+   0x0B8    SAT_COUNT         RO      0               Saturated output samples
+   0x0BC    EPOCH             RO      0               [7:0] epoch counter E
+   0x0C0    STEP_EXP0-3       RW      0x1414_1414     [8q+4:8q] STEP_EXP of line 4n+q, n = register
+   0x0D0    UPDATE_CTRL       RW      0x0000_0804     [3:0] BATCH_SHIFT, [11:8] LEAK_SHIFT, [19:16] FEQ_MU_SHIFT
+   0x0D4    CLIP_TRACK        RW      0x0400          [14:0] tracking clip level
+   0x0D8    CLIP_JOIN         RW      0x3FFF          [14:0] joining clip level
+   0x0DC    GATE              RW      0x0000_0410     [7:0] margin in quarter log2 steps, [11:8] persistence 1 to 15
+   0x0E0    COLLAPSE_THRESH   RW      0x0001_0000     Collapse threshold on |y|^2
+   0x100    TONE_SCALE0-15    RW      0               [4g+2:4g] scale s of tone group 8n+g
+   0x200    LINE_STATS        RO      0               Per-line statistics (Section 9.5)
+   =======  ================  ======  ==============  ==========================================
+
+The counters are 32 bits wide, wrap, and are cleared by reset and by
+COUNTER_CLEAR. A clear in the same cycle as an increment wins.
+
+UPDATE_CTRL's reset value gives BATCH_SHIFT 4, LEAK_SHIFT 0 (no leakage) and
+FEQ_MU_SHIFT 8.
+
+9.3 Refused Writes
+------------------
+
+The writes in the table below are refused with PSLVERR and change nothing.
+
+.. table:: Refused writes
+
+   ===============  ==================================================================
+   Register         Refused when
+   ===============  ==================================================================
+   TONE_COUNT       value 0 or above MAX_TONES, or a zero fill is running
+   SYNC_PERIOD      SYNC_LOG2 below 4 (a period under 16 symbols) or above 12
+   PILOT_SHIFT      value 15
+   PILOT_SEED       value 0
+   LINE_CMD         op above 4, or a strobe low
+   HOST_CMD         an access is busy, the address is outside the RAM, or a strobe low
+   GATE             persistence 0
+   TONE_SCALE0-15   any line is JOINING or ACTIVE
+   ===============  ==================================================================
+
+BUILD holds NUM_LINES in [4:0], MAX_TONES in [20:8], JOIN_EN in bit 24 and
+FEQ_TRACK_EN in bit 25.
+
+9.4 Events and Interrupt
+------------------------
+
+An event sets its EVENT_STATUS bit. A write of 1 clears the bit, and an event
+in the same cycle as the clear leaves the bit set. ``irq`` is the OR of
+EVENT_STATUS AND EVENT_ENABLE, registered.
+
+.. table:: Events
+
+   =====  ===============  ==========================================================
+   Bit    Name             Raised when
+   =====  ===============  ==========================================================
+   0      MALFORMED        a symbol is found malformed
+   1      CMD_ERROR        a line command is refused
+   2      SYNC_OVERRUN     a sync symbol starts while a pass runs
+   3      EPOCH            an update pass ends
+   4      LEAVE_DISORDER   a line has left in disorder (not yet built)
+   5      JOIN_DONE        a join batch has become ACTIVE (not yet built)
+   6      HOST_DONE        a host RAM access has completed
+   7      OUTPUT_SAT       an output sample saturated
+   =====  ===============  ==========================================================
+
+9.5 Line Statistics
+-------------------
+
+Line i's statistics sit at 0x200 + 0x20 x i.
+
+.. table:: Line statistics
+
+   ======  ===============  ==================================================
+   Offset  Name             Value
+   ======  ===============  ==================================================
+   0x00    ENERGY_LAST      Error energy E_i of the last sync symbol, bits [47:16], saturating
+   0x04    ENERGY_AVG       Leaky average of accepted energies, same units (not yet built)
+   0x08    GATED_COUNT      Rows refused by the impulse gate (not yet built)
+   0x0C    ACCEPTED_COUNT   Accepted rows
+   0x10    COLLAPSE_COUNT   Tones under the collapse threshold in the last symbol (not yet built)
+   0x14    POWER_EST        Running power estimate P_i
+   ======  ===============  ==================================================
+
+9.6 Host RAM Access
+-------------------
+
+Software writes HOST_ADDR and, for a write, HOST_WDATA0 to HOST_WDATA3, then
+writes HOST_CMD. HOST_STATUS shows busy until the access completes, then done,
+which stays set until the next HOST_CMD. A read's data is then in
+HOST_RDATA0 to HOST_RDATA3. Completion also raises HOST_DONE. A host write to a
+coefficient word of a tone that is in flight, or that the running pass has
+read and not yet committed, waits until the tone leaves flight and its commit
+ends, so the host value is the one that stays.
+
+10 Requests That Meet
+=====================
+
+The outcome of every case in which two requests meet on one register, RAM
+word or resource is given in the table below.
+
+.. table:: Meeting requests
+
+   ===========================================================  ==================================================
+   Case                                                         Outcome
+   ===========================================================  ==================================================
+   Event raised in the cycle its status bit is cleared          The bit stays set
+   Counter increment in the cycle of COUNTER_CLEAR              The counter reads 0
+   LINE_CMD written in the cycle of a symbol boundary           The command acts at the following boundary
+   Two commands for one line before a boundary                  The second is refused with CMD_ERROR
+   MASK and a state command for one line before a boundary      Both act at the boundary
+   Host write and canceller read of one coefficient word        The host write waits until the tone leaves flight
+   Host write to a tone read but not committed by the pass      The host write waits for the commit
+   Commit pending and first beat of the same tone               The beat is held until the commit ends
+   Commit ready and first beat of the tone in the same cycle    The beat passes, the commit waits for the tone
+   Error buffer write and host tap write in one cycle           The error write goes first
+   HOST_CMD while an access is busy                             Refused with PSLVERR
+   TONE_COUNT written while a zero fill runs                    Refused with PSLVERR
+   Sync symbol starts while a pass runs                         SYNC_OVERRUN, errors not stored, no pass
+   ===========================================================  ==================================================
+
+11 Tone Count
+=============
+
+TONE_COUNT takes effect at a symbol boundary. When it rises, the block first
+zeroes the coefficient words of the added tones, with the ZERO_FILL status bit
+set, and the new count applies from the first symbol boundary after that.
+TONE_COUNT_CUR shows the count that the next boundary will apply. Software loads
+the added tones' taps before it raises the count.
+
+12 Reset
+========
+
+The block has one clock domain. While ``rst_n`` is low, and for the cycles the
+internal reset synchronizer takes after its release, ``s_axis_tready``,
+``m_axis_tvalid``, ``pready``, ``irq`` and every RAM enable are low. Reset
+returns every line to IDLE, clears the masks, disables the FEQ, clears the
+epoch counter, the counters, the statistics and the events, drops any pass,
+pending command or host access, and returns every register to its reset value.
+Beats inside the block are lost. RAM contents are kept but are not trusted.
+
+13 Timing
+=========
+
+The latency of a tone runs from the acceptance of its first ingress beat to
+the acceptance of its last egress beat with egress ready. It is at most 96
+cycles when beats 1, 2 and 3 of the tone are accepted at most 34, 49 and 64
+cycles after beat 0, which includes back-to-back beats and full-load pacing of
+one beat every 17.5 cycles. The canceller needs 4G - 1 lane cycles per beat and
+one free cycle per tone, so 2,048 tones of 16 lines use 124,928 of the
+143,750 cycles of a symbol at 575 MHz. The measured figures are in the README.
