@@ -173,3 +173,30 @@ register. The line controller's
 ``lc_ing_sym_ready`` is high when that holds and no line update is in
 progress, so the next symbol's effective set is formed only after the previous
 symbol has left the lanes.
+
+5 Primitives
+============
+
+The primitives have the ports below. Datapath registers in them carry no
+reset.
+
+.. table:: Primitive interfaces
+
+   ================  ==============================================  ==============================================
+   Module            Parameters                                      Ports
+   ================  ==============================================  ==============================================
+   cwk_reset_sync    none                                            clk, rst_n_in, rst_n_out
+   cwk_ram_1r1w      WIDTH, DEPTH                                    clk, rd_en, rd_addr, rd_data, wr_en, wr_addr, wr_data
+   cwk_fifo_sync     WIDTH, DEPTH                                    clk, rst_n, push, push_data, pop, pop_data, empty, full, count
+   cwk_cmul          A_W, B_W                                        clk, en, a_re, a_im, b_re, b_im, p_re, p_im
+   cwk_round_sat     IN_W, SHIFT_W, ADD_W, OUT_W                     value, shift, addend, result, saturated
+   ================  ==============================================  ==============================================
+
+``cwk_ram_1r1w`` returns read data in the cycle after ``rd_en`` and returns the
+old data when a word is read and written in one cycle. ``cwk_fifo_sync``
+shows its head on ``pop_data`` while it is not empty, and ``count`` is
+``$clog2(DEPTH+1)`` bits wide. ``cwk_cmul`` gives p = a x b with
+``A_W + B_W + 1``-bit parts two enabled cycles after its inputs, the four
+products in the first register stage and the sums in the second.
+``cwk_round_sat`` is combinational and gives
+sat(round(value, shift) + addend, OUT_W) with the saturated flag.
