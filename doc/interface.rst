@@ -486,7 +486,7 @@ read-only, WO write-only and W1C write-one-to-clear.
    0x0B8    SAT_COUNT         RO      0               Saturated output samples
    0x0BC    EPOCH             RO      0               [7:0] epoch counter E
    0x0C0    STEP_EXP0-3       RW      0x1414_1414     [8q+4:8q] STEP_EXP of line 4n+q, n = register
-   0x0D0    UPDATE_CTRL       RW      0x0000_0804     [3:0] BATCH_SHIFT, [11:8] LEAK_SHIFT, [19:16] FEQ_MU_SHIFT
+   0x0D0    UPDATE_CTRL       RW      0x0008_0004     [3:0] BATCH_SHIFT, [11:8] LEAK_SHIFT, [19:16] FEQ_MU_SHIFT
    0x0D4    CLIP_TRACK        RW      0x0400          [14:0] tracking clip level
    0x0D8    CLIP_JOIN         RW      0x3FFF          [14:0] joining clip level
    0x0DC    GATE              RW      0x0000_0410     [7:0] margin in quarter log2 steps, [11:8] persistence 1 to 15

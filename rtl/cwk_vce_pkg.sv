@@ -64,6 +64,7 @@ package cwk_vce_pkg;
   localparam int TUSER_OUT_W   = 55;
   localparam int ENERGY_W      = 48;
   localparam int STAT_W        = 32;
+  localparam int STEP_EXP_W    = 5;
 
   // --------------------------------------------------------------------------
   // Pipeline timing shared by the units
@@ -219,7 +220,7 @@ package cwk_vce_pkg;
     logic [3:0]               sync_log2;
     logic [3:0]               pilot_shift;
     logic [22:0]              pilot_seed;
-    logic [MAX_LINES*4-1:0]   step_exp;
+    logic [MAX_LINES*STEP_EXP_W-1:0] step_exp;
     logic [3:0]               batch_shift;
     logic [3:0]               leak_shift;
     logic [14:0]              clip_track;
