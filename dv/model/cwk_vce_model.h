@@ -1,0 +1,162 @@
+/* ============================================================================
+ * cwk_vce_model.h : reference model DPI interface
+ * ============================================================================ */
+
+#ifndef CWK_VCE_MODEL_H
+#define CWK_VCE_MODEL_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Words
+ * ----------------------------------------------------------------------------
+ * A 128-bit RAM word or beat is svBitVecVal[4], bits [31:0] in element 0.
+ * Ingress TUSER (46 bits) and egress TUSER (55 bits) are svBitVecVal[2].
+ * RAM numbers: 0 is the coefficient RAM, 1 the tap RAM (both regions). */
+
+#define CWK_MODEL_RAM_COEF 0
+#define CWK_MODEL_RAM_TAP  1
+
+/* Return values of the register calls */
+#define CWK_MODEL_OK        0
+#define CWK_MODEL_SLVERR    1
+#define CWK_MODEL_UNCHECKED 2
+
+/* Return values of cwk_model_pop_beat */
+#define CWK_MODEL_POP_EMPTY   0
+#define CWK_MODEL_POP_BEAT    1
+#define CWK_MODEL_POP_BAD_TAG (-1)
+
+/* ----------------------------------------------------------------------------
+ * Set-up and reset
+ * ----------------------------------------------------------------------------
+ * cwk_model_init sizes the model and resets it. Both RAM images start with
+ * a pseudo-random pattern that is a pure function of (seed, ram, address),
+ * never zero-filled, so the testbench RAMs must start with the words that
+ * cwk_model_ram_init_word returns. cwk_model_reset is the block reset: the
+ * registers, lines, epoch and expected beats are cleared, the RAMs are kept. */
+
+void cwk_model_init(int num_lines, int max_tones, int join_en,
+                    int feq_track_en, int seed);
+void cwk_model_reset(void);
+void cwk_model_ram_init_word(int ram, int addr, svBitVecVal *word);
+
+/* ----------------------------------------------------------------------------
+ * APB
+ * ----------------------------------------------------------------------------
+ * cwk_model_apb_write returns the expected PSLVERR and applies the write in
+ * model time. It returns CWK_MODEL_UNCHECKED when the outcome depends on the
+ * design's timing (HOST_CMD while the last host access is not yet known to
+ * be done, TONE_COUNT while a zero fill is not yet known to be done). The
+ * write is then held, and the testbench must call
+ * cwk_model_apb_write_outcome with the PSLVERR it saw before its next
+ * register write.
+ *
+ * cwk_model_apb_read returns the expected PSLVERR and data, or
+ * CWK_MODEL_UNCHECKED when some bits depend on timing. The _mask form also
+ * gives the bits that may be compared (all ones when checkable). */
+
+int  cwk_model_apb_write(int addr, int data, int strb);
+void cwk_model_apb_write_outcome(int pslverr_seen);
+int  cwk_model_apb_read(int addr, int *data);
+int  cwk_model_apb_read_mask(int addr, int *data, int *mask);
+
+/* Expected irq level, or -1 while an enabled event bit is not checkable */
+int  cwk_model_irq(void);
+
+/* ----------------------------------------------------------------------------
+ * RAM backdoor
+ * ----------------------------------------------------------------------------
+ * A write goes to every coefficient and tap image the model holds, as a
+ * host write that stays. A read returns the image of the current epoch E. */
+
+void cwk_model_ram_write(int ram, int addr, const svBitVecVal *word);
+void cwk_model_ram_read(int ram, int addr, svBitVecVal *word);
+
+/* Image of epoch E+1 while a pass is pending; returns 0 if none exists */
+int  cwk_model_ram_read_next(int ram, int addr, svBitVecVal *word);
+
+/* ----------------------------------------------------------------------------
+ * Streams
+ * ----------------------------------------------------------------------------
+ * cwk_model_push_beat takes every accepted ingress beat in order, at its
+ * acceptance. Framing, symbol boundaries and the line commands are decided
+ * here. A symbol boundary in the model is the push of a symbol's first beat,
+ * which the design reaches a few cycles later, so a test writes LINE_CMD,
+ * CTRL, TONE_COUNT and SYNC_PERIOD only while no symbol's first beat is
+ * between acceptance and its boundary (while the ingress is idle, say).
+ * Host writes to coefficients or taps are applied at once in model time.
+ * A test makes them while the tones concerned are not in use by effective
+ * lines or by a pending pass.
+ *
+ * cwk_model_pop_beat takes the epoch tag seen on the egress beat and gives
+ * the expected beat. Outputs, the error former, the monitor and the update
+ * pass run here, in stream order, with the coefficients and taps of the tag
+ * seen. A tag is legal when it is the E in force when the tone was pushed,
+ * or E+1 when a pass was pending then, and every beat of a tone has the same
+ * tag. Within one pass, once tone t has left with E+1, every later tone at
+ * or below t must carry E+1 too. Tones of a sync symbol that did not
+ * overrun must carry E. On an illegal tag the call returns
+ * CWK_MODEL_POP_BAD_TAG and the beat computed with the lowest legal tag. */
+
+int  cwk_model_push_beat(const svBitVecVal *data, const svBitVecVal *tuser,
+                         int tlast);
+int  cwk_model_pop_beat(int epoch_seen, svBitVecVal *data,
+                        svBitVecVal *tuser, int *tlast);
+int  cwk_model_pending_beats(void);
+
+/* ----------------------------------------------------------------------------
+ * Timing reports from the testbench
+ * ----------------------------------------------------------------------------
+ * A pass is pending from the push of the last beat of a sync symbol that
+ * starts one until cwk_model_pass_done, which the testbench calls when it
+ * observes the epoch counter step (or the EPOCH event). The model then steps
+ * E, PASS_COUNT and the EPOCH event. It returns -1 when no pass was pending.
+ *
+ * Sync overrun: a sync symbol whose first beat is pushed while a pass is
+ * pending overruns. The testbench must therefore report the end of a pass
+ * before it pushes the next sync symbol's first beat. A test whose pass ends
+ * close to that beat states the outcome with cwk_model_expect_overrun
+ * before the push: 1 overrun, 0 no overrun (a pending pass is then taken as
+ * done), -1 decided by the model (the default, restored after each sync
+ * symbol).
+ *
+ * cwk_model_zero_fill_done is called when STATUS shows the zero fill ended,
+ * cwk_model_host_done when HOST_STATUS shows the access done. Until then the
+ * bits that depend on them are not checkable, and the new tone count is not
+ * applied at a boundary.
+ *
+ * After a reset in mid-pass the RAMs hold a mix of two epochs, so the
+ * testbench copies the words it relies on into the model with
+ * cwk_model_ram_write, or rewrites them through the host. */
+
+int  cwk_model_pass_pending(void);
+int  cwk_model_pass_done(void);
+void cwk_model_expect_overrun(int mode);
+void cwk_model_zero_fill_done(void);
+void cwk_model_host_done(void);
+
+/* ----------------------------------------------------------------------------
+ * Report accessors
+ * ----------------------------------------------------------------------------
+ * cwk_model_lane_cycles counts the lane cycles of every beat sent to the
+ * lanes (4G-1 a beat), for the lane busy figure once egress has drained.
+ * cwk_model_error_count counts illegal tags and misuse of this interface,
+ * and cwk_model_last_error describes the latest. */
+
+int         cwk_model_epoch(void);
+int         cwk_model_effective(void);
+int         cwk_model_line_state(int line);
+int         cwk_model_lane_cycles(void);
+int         cwk_model_error_count(void);
+const char *cwk_model_last_error(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
