@@ -338,7 +338,8 @@ every JOIN with CMD_ERROR.
 8.1 Pilots
 ----------
 
-The pilot of line i on tone t of a sync symbol is p_i = A w_i(k) q(t), with
+A symbol is a sync symbol when its first beat carries the sync flag. The pilot
+of line i on tone t of a sync symbol is p_i = A w_i(k) q(t), with
 A = 2^PILOT_SHIFT. w_i(k) is entry (i, k) of the 16 by 16 Sylvester
 Walsh-Hadamard matrix, -1 when the number of set bits of i AND k is odd and +1
 otherwise. The Walsh index k is bits [SYNC_LOG2+3:SYNC_LOG2] of the symbol
@@ -351,6 +352,10 @@ state[22] XOR state[17] at bit 0, and that inserted bit is the step's output.
 Tone t takes steps 2t+1 and 2t+2. Output 1 of the first gives qr = -1, output
 1 of the second gives qi = -1.
 
+PILOT_SEED, PILOT_SHIFT, SYNC_PERIOD, CLIP_TRACK and CLIP_JOIN are read while
+the errors of a sync symbol are formed, so software must change them only
+between sync symbols.
+
 8.2 Errors
 ----------
 
@@ -359,37 +364,52 @@ For every line and every cancelled tone of a sync symbol
 .. code-block:: text
 
    e_i  = y_i - p_i                          17-bit parts
-   E_i  = sum over tones of (er^2 + ei^2)    error energy, 48 bits
    r_i  = sat(e_i conj(q(t)), L)             stored in region 1
    L    = CLIP_JOIN while a join batch runs, else CLIP_TRACK
+   E_i  = sum over tones of (er^2 + ei^2)    error energy, 48 bits
+   S_i  = sum over tones of (yr^2 + yi^2)    output power, 48 bits
 
-where sat(v, L) clamps each part to [-L, L]. The error word of tone t and group
-b holds r of lines 4b to 4b+3 as samples. Errors are stored for every line,
-effective or not.
+where y_i is the canceller output of Section 4.3 and sat(v, L) clamps each part
+to [-L, L]. The error word of tone t and group b holds r of lines 4b to 4b+3
+as samples and is written once, at address MAX_TONES x 4 + t x 4 + b. Errors
+are stored for every line, effective or not. The samples and sums of lines at
+or above NUM_LINES are zero. Neither sum can overflow, because a tone adds
+less than 2^33 to E_i and at most 2^31 to S_i.
 
-The effective and joining sets of the sync symbol are latched with its errors.
-When a sync symbol starts while an update pass still runs, the SYNC_OVERRUN
-event is raised and counted, its errors are not stored, and it starts no pass.
+The cancelled tones of a symbol are those completed before its first framing
+error (Section 6). A malformed sync symbol stores the errors of its cancelled
+tones, and its sums cover only those tones. The effective and joining sets of
+the sync symbol, which hold for the whole symbol (Section 7.1), are latched
+with its sums.
+
+A sync symbol overruns when an update pass still runs as its first cancelled
+tone reaches the error former, or its end if it has none, a few cycles after
+the symbol boundary. The SYNC_OVERRUN event is then raised once and counted,
+none of the symbol's errors are stored, and it starts no pass. Its sums are
+still formed, so its power still updates P_i.
 
 8.3 Verdict and Power Estimate
 ------------------------------
 
 At the end of a sync symbol every line gets a verdict. Row i is accepted when
 the symbol was well formed, had no overrun, and line i was effective or
-joining. The impulse gate of the robustness monitor, which will further refuse
-rows, is not yet built.
+joining. ACCEPTED_COUNT of a line counts its accepted rows. The impulse gate of
+the robustness monitor, which will further refuse rows, is not yet built.
 
 The running power estimate P_i of a line is updated on every well-formed sync
-symbol in which the line was effective or joining. With S_i the sum of
-|y_i|^2 over the symbol's tones and n = ceil(log2 N),
+symbol in which the line was effective or joining, including one that
+overran. With N the symbol's tone count and n = ceil(log2 N), which is 0 for
+N = 1,
 
 .. code-block:: text
 
    M_i = floor(S_i / 2^n)
-   P_i = M_i                                 first update after reset
+   P_i = M_i                                 first update of the line after reset
    P_i = P_i + floor((M_i - P_i) / 8)        later updates
 
-P_i is a 32-bit unsigned value (saturating).
+P_i is a 32-bit unsigned value. M_i never exceeds 2^31 and P_i stays between
+its old value and M_i, so neither needs saturation. The update pass of a sync
+symbol uses P_i as updated by that symbol.
 
 8.4 Update Pass
 ---------------
@@ -563,6 +583,9 @@ Line i's statistics sit at 0x200 + 0x20 x i.
    0x10    COLLAPSE_COUNT   Tones under the collapse threshold in the last symbol (not yet built)
    0x14    POWER_EST        Running power estimate P_i
    ======  ===============  ==================================================
+
+ENERGY_LAST is loaded for every line at the end of each well-formed sync
+symbol, overrun or not, and a malformed sync symbol leaves it unchanged.
 
 9.6 Host RAM Access
 -------------------

@@ -1,0 +1,242 @@
+// ============================================================================
+// cwk_vce_monitor.sv : verdicts, power estimates and line statistics
+// ============================================================================
+
+module cwk_vce_monitor
+  import cwk_vce_pkg::*;
+(
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  cfg_t                           cfg,
+  input  line_set_t                      lc_mon_effective,
+  input  line_set_t                      lc_mon_joining,
+  input  logic                           lc_mon_batch,
+  input  logic                           ing_mon_sym_start,
+  input  logic          [TONE_CNT_W-1:0] ing_mon_tone_count,
+  input  logic                           canc_mon_res_valid,
+  input  result_t                        canc_mon_res,
+  input  logic                           ef_mon_valid,
+  input  sync_summary_t                  ef_mon_summary,
+  output logic                           mon_upd_valid,
+  output verdict_t                       mon_upd_verdict,
+  output logic                           mon_lc_counts_final,
+  output line_set_t                      mon_lc_collapse,
+  output line_stats_t   [ MAX_LINES-1:0] mon_reg_stats
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  // verilog_format: off
+  localparam int PENDING_W   = 2;
+  localparam int SUMMARY_LAT = 4;
+  localparam int SHIFT_W     = $clog2(TONE_CNT_W + 1);
+  localparam int BLEND_W     = STAT_W + 4;
+  localparam int AVG_LOG2    = 3;
+  localparam int WALSH_W     = 4;
+  localparam int LAST_LSB    = ENERGY_W - STAT_W;
+  // verilog_format: on
+
+  localparam line_set_t LINES_BUILT = line_set_t'((1 << NUM_LINES) - 1);
+
+  // n = ceil(log2 N), the position above the highest set bit of N - 1
+  function automatic logic [SHIFT_W-1:0] ceil_log2(input logic [TONE_CNT_W-1:0] count);
+    logic [TONE_CNT_W-1:0] below;
+    below     = count - 1'b1;
+    ceil_log2 = '0;
+    for (int b = 0; b < TONE_CNT_W; b++) begin
+      if (below[b]) begin
+        ceil_log2 = SHIFT_W'(b + 1);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Symbol-end accounting
+  // ==========================================================================
+  logic                 res_sym_end;
+  logic [PENDING_W-1:0] pending_q;
+  logic [PENDING_W-1:0] pending_d;
+
+  assign res_sym_end = canc_mon_res_valid && canc_mon_res.sym_end;
+  assign pending_d   = pending_q + PENDING_W'(ing_mon_sym_start) - PENDING_W'(res_sym_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q           <= '0;
+      mon_lc_counts_final <= 1'b1;
+    end else if (ing_mon_sym_start || res_sym_end) begin
+      pending_q           <= pending_d;
+      mon_lc_counts_final <= (pending_d == '0);
+    end
+  end
+
+  // The batch flag is taken at the symbol-end record, because the line
+  // controller may open the next symbol before the summary arrives. It is
+  // delayed to meet the summary, which follows its end record by SUMMARY_LAT.
+  logic [SUMMARY_LAT-1:0] batch_delay_q;
+  logic                   batch_v0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_delay_q <= '0;
+    end else begin
+      batch_delay_q <= {batch_delay_q[SUMMARY_LAT-2:0], lc_mon_batch};
+    end
+  end
+
+  assign batch_v0 = batch_delay_q[SUMMARY_LAT-1];
+
+  // ==========================================================================
+  // Stage 1: verdict and mean power
+  // ==========================================================================
+  logic                    well_formed_v0;
+  logic                    send_v0;
+  line_set_t               member_v0;
+  logic      [SHIFT_W-1:0] mean_shift_v0;
+
+  assign well_formed_v0 = !ef_mon_summary.malformed;
+  assign send_v0        = well_formed_v0 && !ef_mon_summary.overrun;
+  assign member_v0      = (ef_mon_summary.effective | ef_mon_summary.joining) & LINES_BUILT;
+  assign mean_shift_v0  = ceil_log2(ef_mon_summary.tone_count);
+
+  logic                       valid_v1;
+  logic                       send_v1;
+  logic      [ NUM_LINES-1:0] update_v1;
+  line_set_t                  accepted_v1;
+  line_set_t                  effective_v1;
+  line_set_t                  joining_v1;
+  logic                       batch_v1;
+  logic      [   WALSH_W-1:0] walsh_v1;
+  logic      [TONE_CNT_W-1:0] tone_count_v1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_v1 <= 1'b0;
+    end else begin
+      valid_v1 <= ef_mon_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ef_mon_valid) begin
+      send_v1       <= send_v0;
+      update_v1     <= well_formed_v0 ? member_v0[NUM_LINES-1:0] : '0;
+      accepted_v1   <= send_v0 ? member_v0 : '0;
+      effective_v1  <= ef_mon_summary.effective;
+      joining_v1    <= ef_mon_summary.joining;
+      batch_v1      <= batch_v0;
+      walsh_v1      <= ef_mon_summary.walsh;
+      tone_count_v1 <= ef_mon_summary.tone_count;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: verdict out
+  // ==========================================================================
+  logic [MAX_LINES-1:0][STAT_W-1:0] power_est;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_upd_valid <= 1'b0;
+    end else begin
+      mon_upd_valid <= valid_v1 && send_v1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_v1 && send_v1) begin
+      mon_upd_verdict.accepted   <= accepted_v1;
+      mon_upd_verdict.effective  <= effective_v1;
+      mon_upd_verdict.joining    <= joining_v1;
+      mon_upd_verdict.batch      <= batch_v1;
+      mon_upd_verdict.walsh      <= walsh_v1;
+      mon_upd_verdict.tone_count <= tone_count_v1;
+    end
+  end
+
+  assign mon_upd_verdict.power_est = power_est;
+
+  // ==========================================================================
+  // Per-line power estimate and statistics
+  // ==========================================================================
+  for (genvar line = 0; line < MAX_LINES; line++) begin : g_line
+    if (line < NUM_LINES) begin : g_used
+      logic [ENERGY_W-1:0] power_sum_v0;
+      logic [  STAT_W-1:0] mean_v0;
+      logic [  STAT_W-1:0] mean_v1;
+      logic [  STAT_W-1:0] estimate_q;
+      logic                seen_q;
+      logic [ BLEND_W-1:0] blend;
+      logic [  STAT_W-1:0] estimate_next;
+      logic [  STAT_W-1:0] energy_last_q;
+      logic [  STAT_W-1:0] accepted_count_q;
+
+      assign power_sum_v0 = ef_mon_summary.power[line*ENERGY_W+:ENERGY_W];
+      assign mean_v0      = STAT_W'(power_sum_v0 >> mean_shift_v0);
+
+      // M is at most 2^31, since no tone adds more than 2^31 to the sum
+      always_ff @(posedge clk) begin
+        if (ef_mon_valid) begin
+          mean_v1 <= mean_v0;
+        end
+      end
+
+      // P + floor((M - P) / 8) as one sum, floor((M + 8P - P) / 8)
+      assign blend = BLEND_W'(mean_v1) + {1'b0, estimate_q, AVG_LOG2'(0)} - BLEND_W'(estimate_q);
+      assign estimate_next = seen_q ? STAT_W'(blend >> AVG_LOG2) : mean_v1;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          estimate_q <= '0;
+          seen_q     <= 1'b0;
+        end else if (valid_v1 && update_v1[line]) begin
+          estimate_q <= estimate_next;
+          seen_q     <= 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          energy_last_q <= '0;
+        end else if (ef_mon_valid && well_formed_v0) begin
+          energy_last_q <= ef_mon_summary.energy[line*ENERGY_W+LAST_LSB+:STAT_W];
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          accepted_count_q <= '0;
+        end else if (valid_v1 && accepted_v1[line]) begin
+          accepted_count_q <= accepted_count_q + 1'b1;
+        end
+      end
+
+      assign power_est[line]                    = estimate_q;
+      assign mon_reg_stats[line].power_est      = estimate_q;
+      assign mon_reg_stats[line].energy_last    = energy_last_q;
+      assign mon_reg_stats[line].accepted_count = accepted_count_q;
+    end else begin : g_unused
+      assign power_est[line]                    = '0;
+      assign mon_reg_stats[line].power_est      = '0;
+      assign mon_reg_stats[line].energy_last    = '0;
+      assign mon_reg_stats[line].accepted_count = '0;
+    end
+
+    // Impulse gate and collapse detection are not built yet
+    assign mon_reg_stats[line].energy_avg     = '0;
+    assign mon_reg_stats[line].gated_count    = '0;
+    assign mon_reg_stats[line].collapse_count = '0;
+  end
+
+  assign mon_lc_collapse = '0;
+
+  // ==========================================================================
+  // Inputs for the impulse gate and collapse detection
+  // ==========================================================================
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg, lc_mon_effective, lc_mon_joining, ing_mon_tone_count,
+                           canc_mon_res, ef_mon_summary};
+
+endmodule
