@@ -74,7 +74,7 @@ package cwk_vce_pkg;
   localparam int RAM_RD_LAT      = 3;
   // Cycles from the admission of a beat at the ingress to the cycle in
   // which its equalized slot is valid at the canceller input.
-  localparam int CANC_LEAD       = 8;
+  localparam int CANC_LEAD       = 7;
   // Depth of the egress order FIFO, which is also the ingress credit.
   localparam int EGR_DEPTH       = 16;
   localparam int EGR_CNT_W       = $clog2(EGR_DEPTH + 1);
