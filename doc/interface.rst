@@ -297,7 +297,7 @@ in force are latched at each symbol boundary.
 Each line has a state (IDLE, JOINING, ACTIVE or FROZEN) and a software mask bit.
 A line is effective for a symbol when it is ACTIVE, unmasked and set in the
 symbol's line-valid mask. Reset puts every line in IDLE and clears every mask
-bit.
+bit. Lines at or above NUM_LINES stay IDLE and are never effective.
 
 The symbol boundary is the cycle in which the first beat of a symbol passes
 the ingress checks. It follows the beat's acceptance at the port by a few
@@ -309,12 +309,16 @@ and holds for the whole symbol.
 ------------
 
 Software writes a command and a 16-bit line set to LINE_CMD. A command is
-checked against each line's state when it is written, including operations
-already pending, and acts at the next symbol boundary. A command that names a
-line for which the command is illegal, or a line that already has an operation
-of the same kind pending (state or mask), is refused whole. It then raises the
-CMD_ERROR event and changes nothing. Line bits at or above NUM_LINES are
-ignored.
+checked against each line's state, including operations already pending, in
+the cycle after the access phase of its write. The check follows the symbol
+boundary and any collapse of that cycle. The command then acts at the next
+symbol boundary, which is the first boundary two or more cycles after the
+access phase. A command that names a line for which the command is illegal, or
+a line that already has an operation of the same kind pending (state or mask),
+is refused whole. It then raises the CMD_ERROR event and changes nothing. Line
+bits at or above NUM_LINES are ignored, and a command that names no other line
+is legal and has no effect. A LINE_CMD write refused with PSLVERR (Section 9.3)
+is not a command and raises no event.
 
 .. table:: Line commands
 
@@ -331,6 +335,17 @@ ignored.
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
 batch runs. The joining estimator is not yet built, so this release refuses
 every JOIN with CMD_ERROR.
+
+7.3 Leaving in Disorder
+-----------------------
+
+When the robustness monitor finds that a line has left in disorder, an ACTIVE
+line goes to FROZEN in the next cycle and raises LEAVE_DISORDER. Its
+coefficients and its mask bit are kept, and it stays in the effective set
+until the next symbol boundary. No symbol boundary falls in the cycle of the
+finding. A finding for a line that is not ACTIVE changes nothing. An operation
+pending for the line still acts at the boundary, so a pending LEAVE leaves it
+FROZEN and a pending MASK sets its mask bit.
 
 8 Coefficient Updates
 =====================
@@ -435,6 +450,9 @@ lead(P) is the position of the highest set bit of P, and 0 for P = 0. Every
 other entry is written back unchanged. The pass ends after its last tone is
 committed.
 
+STEP_EXP, BATCH_SHIFT, LEAK_SHIFT and CLIP_TRACK are sampled when a pass
+starts and hold for the whole pass. The group scales are read tone by tone.
+
 8.5 Epochs and Atomic Commit
 ----------------------------
 
@@ -457,12 +475,20 @@ checks.
 9.1 Access
 ----------
 
-The APB4 slave answers every access in its access phase with PREADY high, and
-holds PREADY low while the block is in reset. PSLVERR is raised for unmapped
-addresses, writes to read-only registers and refused writes. A refused write
-changes nothing. Writes honour PSTRB byte by byte, except that LINE_CMD and
-HOST_CMD refuse a write with any strobe low. Reserved bits read as 0 and
-ignore writes. Reads of write-only registers return 0. PPROT is ignored.
+The APB4 slave answers every access in the first cycle of its access phase
+with PREADY high. PREADY is low while the block is in reset and in the first
+cycle after it, so an access phase that is already waiting when reset ends
+completes in the second cycle. A read returns the register's value in the cycle
+of its access phase, and a write takes effect at the end of that cycle.
+
+Registers are decoded on PADDR[11:2], and an address with PADDR[1:0] not zero
+is unmapped. PSLVERR is raised for unmapped addresses, writes to read-only
+registers and refused writes. A refused write changes nothing and raises no
+event. Writes honour PSTRB byte by byte, and the checks of Section 9.3 apply to
+the register value after the enabled bytes are merged. LINE_CMD and HOST_CMD
+refuse a write with any strobe low. A write to EVENT_STATUS or COUNTER_CLEAR
+acts only on the bits of enabled bytes. Reserved bits read as 0 and ignore
+writes. Reads of write-only registers return 0. PPROT is ignored.
 
 9.2 Register Map
 ----------------
@@ -510,13 +536,18 @@ read-only, WO write-only and W1C write-one-to-clear.
    0x0D4    CLIP_TRACK        RW      0x0400          [14:0] tracking clip level
    0x0D8    CLIP_JOIN         RW      0x3FFF          [14:0] joining clip level
    0x0DC    GATE              RW      0x0000_0410     [7:0] margin in quarter log2 steps, [11:8] persistence 1 to 15
-   0x0E0    COLLAPSE_THRESH   RW      0x0001_0000     Collapse threshold on |y|^2
+   0x0E0    COLLAPSE_THRESH   RW      0x0001_0000     Collapse threshold on output power
    0x100    TONE_SCALE0-15    RW      0               [4g+2:4g] scale s of tone group 8n+g
    0x200    LINE_STATS        RO      0               Per-line statistics (Section 9.5)
    =======  ================  ======  ==============  ==========================================
 
 The counters are 32 bits wide, wrap, and are cleared by reset and by
-COUNTER_CLEAR. A clear in the same cycle as an increment wins.
+COUNTER_CLEAR. A clear in the same cycle as an increment wins. SAT_COUNT adds
+the number of output samples saturated in a cycle, up to four.
+
+STEP_EXP fields of lines at or above NUM_LINES, and TONE_SCALE fields of tone
+groups at or above MAX_TONES/16, are reserved. The registers themselves stay
+mapped.
 
 UPDATE_CTRL's reset value gives BATCH_SHIFT 4, LEAK_SHIFT 0 (no leakage) and
 FEQ_MU_SHIFT 8.
@@ -549,7 +580,8 @@ FEQ_TRACK_EN in bit 25.
 
 An event sets its EVENT_STATUS bit. A write of 1 clears the bit, and an event
 in the same cycle as the clear leaves the bit set. ``irq`` is the OR of
-EVENT_STATUS AND EVENT_ENABLE, registered.
+EVENT_STATUS AND EVENT_ENABLE, registered, so it follows both registers by one
+cycle.
 
 .. table:: Events
 
@@ -560,7 +592,7 @@ EVENT_STATUS AND EVENT_ENABLE, registered.
    1      CMD_ERROR        a line command is refused
    2      SYNC_OVERRUN     a sync symbol starts while a pass runs
    3      EPOCH            an update pass ends
-   4      LEAVE_DISORDER   a line has left in disorder (not yet built)
+   4      LEAVE_DISORDER   an ACTIVE line has left in disorder (Section 7.3)
    5      JOIN_DONE        a join batch has become ACTIVE (not yet built)
    6      HOST_DONE        a host RAM access has completed
    7      OUTPUT_SAT       an output sample saturated
@@ -569,7 +601,8 @@ EVENT_STATUS AND EVENT_ENABLE, registered.
 9.5 Line Statistics
 -------------------
 
-Line i's statistics sit at 0x200 + 0x20 x i.
+Line i's statistics sit at 0x200 + 0x20 x i. Offsets 0x18 and 0x1C of each
+line are unmapped, and the statistics of lines at or above NUM_LINES read 0.
 
 .. table:: Line statistics
 
@@ -593,10 +626,14 @@ symbol, overrun or not, and a malformed sync symbol leaves it unchanged.
 Software writes HOST_ADDR and, for a write, HOST_WDATA0 to HOST_WDATA3, then
 writes HOST_CMD. HOST_STATUS shows busy until the access completes, then done,
 which stays set until the next HOST_CMD. A read's data is then in
-HOST_RDATA0 to HOST_RDATA3. Completion also raises HOST_DONE. A host write to a
-coefficient word of a tone that is in flight, or that the running pass has
-read and not yet committed, waits until the tone leaves flight and its commit
-ends, so the host value is the one that stays.
+HOST_RDATA0 to HOST_RDATA3, and a write leaves them unchanged. Completion also
+raises HOST_DONE. HOST_CMD takes its address and data from HOST_ADDR and
+HOST_WDATA0 to HOST_WDATA3 as they are at its access phase, so software may set
+up the next access while one is busy. An address is outside the RAM at or
+above MAX_TONES x S words for the coefficient RAM and MAX_TONES x 8 words for
+the tap RAM. A host write to a coefficient word of a tone that is in flight, or
+that the running pass has read and not yet committed, waits until the tone
+leaves flight and its commit ends, so the host value is the one that stays.
 
 10 Requests That Meet
 =====================
@@ -606,23 +643,26 @@ word or resource is given in the table below.
 
 .. table:: Meeting requests
 
-   ===========================================================  ==================================================
-   Case                                                         Outcome
-   ===========================================================  ==================================================
-   Event raised in the cycle its status bit is cleared          The bit stays set
-   Counter increment in the cycle of COUNTER_CLEAR              The counter reads 0
-   LINE_CMD written in the cycle of a symbol boundary           The command acts at the following boundary
-   Two commands for one line before a boundary                  The second is refused with CMD_ERROR
-   MASK and a state command for one line before a boundary      Both act at the boundary
-   Host write and canceller read of one coefficient word        The host write waits until the tone leaves flight
-   Host write to a tone read but not committed by the pass      The host write waits for the commit
-   Commit pending and first beat of the same tone               The beat is held until the commit ends
-   Commit ready and first beat of the tone in the same cycle    The beat passes, the commit waits for the tone
-   Error buffer write and host tap write in one cycle           The error write goes first
-   HOST_CMD while an access is busy                             Refused with PSLVERR
-   TONE_COUNT written while a zero fill runs                    Refused with PSLVERR
-   Sync symbol starts while a pass runs                         SYNC_OVERRUN, errors not stored, no pass
-   ===========================================================  ==================================================
+   =============================================================  =================================================
+   Case                                                           Outcome
+   =============================================================  =================================================
+   Event raised in the cycle its status bit is cleared            The bit stays set
+   Counter increment in the cycle of COUNTER_CLEAR                The counter reads 0
+   LINE_CMD access phase in a boundary cycle or the cycle before  The command acts at the following boundary
+   Two state or two mask commands for one line before a boundary  The second is refused with CMD_ERROR
+   MASK and a state command for one line before a boundary        Both act at the boundary
+   Collapse of a line in the cycle after a LINE_CMD access phase  The command is checked against FROZEN
+   TONE_SCALE access phase in the boundary that activates a line  The write is accepted
+   Host write and canceller read of one coefficient word          The host write waits until the tone leaves flight
+   Host write to a tone read but not committed by the pass        The host write waits for the commit
+   Commit pending and first beat of the same tone                 The beat is held until the commit ends
+   Commit ready and first beat of the tone in the same cycle      The beat passes, the commit waits for the tone
+   Error buffer write and host tap write in one cycle             The error write goes first
+   HOST_CMD while an access is busy                               Refused with PSLVERR
+   HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
+   TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
+   Sync symbol starts while a pass runs                           SYNC_OVERRUN, errors not stored, no pass
+   =============================================================  =================================================
 
 11 Tone Count
 =============

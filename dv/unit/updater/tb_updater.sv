@@ -1,0 +1,969 @@
+// ============================================================================
+// tb_updater.sv : updater unit testbench
+// ============================================================================
+
+module tb_updater;
+  import cwk_vce_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int COEF_DEPTH = MAX_TONES * COEF_STRIDE;
+  localparam int ERR_DEPTH = MAX_TONES * 4;
+  localparam int SYMBOL_CYCLES = 143_750;
+  localparam int PASS_LIMIT = 8 * SYMBOL_CYCLES;
+  localparam int TONE_PERIOD = 70;
+  localparam int CANC_BUSY = 60;
+  localparam int MAX_ERRORS = 20;
+
+  localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
+
+  typedef enum int {
+    SLOTS_LOADED,
+    SLOTS_RANDOM,
+    SLOTS_ALL
+  } slot_mode_e;
+
+  typedef enum int {
+    COMMIT_SHORT,
+    COMMIT_LONG
+  } commit_mode_e;
+
+  // ==========================================================================
+  // Clock, reset, DUT
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  cfg_t                           cfg;
+  scale_table_t                   scales;
+  logic                           mon_upd_valid = 1'b0;
+  verdict_t                       mon_upd_verdict;
+  logic                           upd_store_coef_rd_req;
+  logic         [COEF_ADDR_W-1:0] upd_store_coef_rd_addr;
+  logic                           store_upd_coef_rd_gnt;
+  logic                           store_upd_coef_rd_valid;
+  logic         [     DATA_W-1:0] ram_upd_coef;
+  logic                           upd_store_tap_rd_req;
+  logic         [ TAP_ADDR_W-1:0] upd_store_tap_rd_addr;
+  logic                           store_upd_tap_rd_gnt;
+  logic                           store_upd_tap_rd_valid;
+  logic         [     DATA_W-1:0] ram_upd_tap;
+  logic                           upd_store_commit_req;
+  logic         [     TONE_W-1:0] upd_store_commit_tone;
+  logic                           store_upd_commit_gnt;
+  logic                           upd_store_coef_wr_en;
+  logic         [COEF_ADDR_W-1:0] upd_store_coef_wr_addr;
+  logic         [     DATA_W-1:0] upd_store_coef_wr_data;
+  logic                           upd_store_tap_wr_en;
+  logic         [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr;
+  logic         [     DATA_W-1:0] upd_store_tap_wr_data;
+  logic                           upd_all_pass_active;
+  logic         [ TONE_CNT_W-1:0] upd_store_read_below;
+  logic         [ TONE_CNT_W-1:0] upd_store_commit_below;
+  logic                           upd_store_pass_done;
+
+  logic                           unused_outputs;
+  assign unused_outputs = ^{upd_store_commit_tone, upd_store_tap_wr_en, upd_store_tap_wr_addr,
+                            upd_store_tap_wr_data};
+
+  cwk_vce_updater u_dut (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg                    (cfg),
+    .scales                 (scales),
+    .mon_upd_valid          (mon_upd_valid),
+    .mon_upd_verdict        (mon_upd_verdict),
+    .upd_store_coef_rd_req  (upd_store_coef_rd_req),
+    .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
+    .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
+    .store_upd_coef_rd_valid(store_upd_coef_rd_valid),
+    .ram_upd_coef           (ram_upd_coef),
+    .upd_store_tap_rd_req   (upd_store_tap_rd_req),
+    .upd_store_tap_rd_addr  (upd_store_tap_rd_addr),
+    .store_upd_tap_rd_gnt   (store_upd_tap_rd_gnt),
+    .store_upd_tap_rd_valid (store_upd_tap_rd_valid),
+    .ram_upd_tap            (ram_upd_tap),
+    .upd_store_commit_req   (upd_store_commit_req),
+    .upd_store_commit_tone  (upd_store_commit_tone),
+    .store_upd_commit_gnt   (store_upd_commit_gnt),
+    .upd_store_coef_wr_en   (upd_store_coef_wr_en),
+    .upd_store_coef_wr_addr (upd_store_coef_wr_addr),
+    .upd_store_coef_wr_data (upd_store_coef_wr_data),
+    .upd_store_tap_wr_en    (upd_store_tap_wr_en),
+    .upd_store_tap_wr_addr  (upd_store_tap_wr_addr),
+    .upd_store_tap_wr_data  (upd_store_tap_wr_data),
+    .upd_all_pass_active    (upd_all_pass_active),
+    .upd_store_read_below   (upd_store_read_below),
+    .upd_store_commit_below (upd_store_commit_below),
+    .upd_store_pass_done    (upd_store_pass_done)
+  );
+
+  // ==========================================================================
+  // Memories
+  // ==========================================================================
+  logic         [DATA_W-1:0] coef_mem                   [COEF_DEPTH];
+  logic         [DATA_W-1:0] before_mem                 [COEF_DEPTH];
+  logic         [DATA_W-1:0] expect_mem                 [COEF_DEPTH];
+  logic         [DATA_W-1:0] err_mem                    [ ERR_DEPTH];
+
+  int unsigned               cycle;
+  int                        errors = 0;
+  slot_mode_e                coef_mode = SLOTS_ALL;
+  slot_mode_e                tap_mode = SLOTS_ALL;
+  int                        coef_pct = 100;
+  int                        tap_pct = 100;
+  commit_mode_e              commit_mode = COMMIT_SHORT;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ==========================================================================
+  // Store model: read slots
+  // ==========================================================================
+  // Loaded slots follow the canceller: each tone period of about 70 cycles
+  // starts with 60 coefficient reads, and the ingress reads one tap word at
+  // each beat. The host takes a free slot now and then.
+  int   phase_q;
+  int   period_q;
+  logic coef_free_q;
+  logic tap_free_q;
+
+  function automatic logic draw_free(input slot_mode_e mode, input int pct, input logic loaded);
+    case (mode)
+      SLOTS_LOADED: return loaded && ($urandom_range(0, 31) != 0);
+      SLOTS_RANDOM: return $urandom_range(0, 99) < pct;
+      default:      return 1'b1;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    int next_phase;
+    next_phase = phase_q + 1;
+    if (next_phase >= period_q) begin
+      next_phase = 0;
+      period_q <= TONE_PERIOD - 1 + $urandom_range(0, 2);
+    end
+    phase_q <= next_phase;
+    coef_free_q <= draw_free(coef_mode, coef_pct, next_phase >= CANC_BUSY);
+    tap_free_q <= draw_free(
+        tap_mode,
+        tap_pct,
+        !(next_phase == 0 || next_phase == 17 || next_phase == 35 || next_phase == 52)
+    );
+  end
+
+  assign store_upd_coef_rd_gnt = upd_store_coef_rd_req && coef_free_q;
+  assign store_upd_tap_rd_gnt  = upd_store_tap_rd_req && tap_free_q;
+
+  // ==========================================================================
+  // Store model: read and write data paths
+  // ==========================================================================
+  // One port register and two SRAM cycles. A read of a word written in the
+  // same cycle returns the old data.
+  logic                   coef_v1;
+  logic                   coef_v2;
+  logic                   coef_v3;
+  logic [COEF_ADDR_W-1:0] coef_a1;
+  logic [     DATA_W-1:0] coef_d2;
+  logic [     DATA_W-1:0] coef_d3;
+  logic                   tap_v1;
+  logic                   tap_v2;
+  logic                   tap_v3;
+  logic [ TAP_ADDR_W-1:0] tap_a1;
+  logic [     DATA_W-1:0] tap_d2;
+  logic [     DATA_W-1:0] tap_d3;
+  logic                   wr_v1;
+  logic [COEF_ADDR_W-1:0] wr_a1;
+  logic [     DATA_W-1:0] wr_d1;
+  logic [     DATA_W-1:0] bus_noise;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_v1 <= 1'b0;
+      coef_v2 <= 1'b0;
+      coef_v3 <= 1'b0;
+      tap_v1  <= 1'b0;
+      tap_v2  <= 1'b0;
+      tap_v3  <= 1'b0;
+      wr_v1   <= 1'b0;
+    end else begin
+      coef_v1 <= store_upd_coef_rd_gnt;
+      coef_a1 <= upd_store_coef_rd_addr;
+      coef_v2 <= coef_v1;
+      if (coef_v1) begin
+        coef_d2 <= coef_mem[coef_a1];
+      end
+      coef_v3 <= coef_v2;
+      coef_d3 <= coef_d2;
+
+      tap_v1  <= store_upd_tap_rd_gnt;
+      tap_a1  <= upd_store_tap_rd_addr;
+      tap_v2  <= tap_v1;
+      if (tap_v1) begin
+        if (!tap_a1[TAP_ADDR_W-1]) begin
+          fail($sformatf("error read of tap region 0 at %h", tap_a1));
+        end
+        tap_d2 <= err_mem[tap_a1[TAP_ADDR_W-2:0]];
+      end
+      tap_v3 <= tap_v2;
+      tap_d3 <= tap_d2;
+
+      wr_v1  <= upd_store_coef_wr_en;
+      wr_a1  <= upd_store_coef_wr_addr;
+      wr_d1  <= upd_store_coef_wr_data;
+      if (wr_v1) begin
+        coef_mem[wr_a1] <= wr_d1;
+      end
+    end
+  end
+
+  // other clients' data is on the shared bus when the pass's is not
+  always @(posedge clk) begin
+    bus_noise <= {$urandom(), $urandom(), $urandom(), $urandom()};
+  end
+
+  assign store_upd_coef_rd_valid = coef_v3;
+  assign ram_upd_coef            = coef_v3 ? coef_d3 : bus_noise;
+  assign store_upd_tap_rd_valid  = tap_v3;
+  assign ram_upd_tap             = tap_v3 ? tap_d3 : ~bus_noise;
+
+  // ==========================================================================
+  // Store model: commit grant
+  // ==========================================================================
+  // A short wait stands for the arbitration, a long one for a tone that the
+  // canceller still holds in flight.
+  logic commit_armed_q;
+  int   commit_wait_q;
+  logic commit_now_q;
+
+  function automatic int draw_commit_wait();
+    if (commit_mode == COMMIT_LONG) begin
+      return $urandom_range(0, 400);
+    end
+    return ($urandom_range(0, 63) == 0) ? $urandom_range(0, 250) : $urandom_range(0, 3);
+  endfunction
+
+  assign store_upd_commit_gnt = upd_store_commit_req &&
+                                (commit_armed_q ? (commit_wait_q == 0) : commit_now_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_armed_q <= 1'b0;
+      commit_wait_q  <= 0;
+    end else begin
+      commit_now_q <= ($urandom_range(0, 3) == 0);
+      if (store_upd_commit_gnt) begin
+        commit_armed_q <= 1'b0;
+      end else if (upd_store_commit_req && !commit_armed_q) begin
+        commit_armed_q <= 1'b1;
+        commit_wait_q  <= draw_commit_wait();
+      end else if (commit_armed_q && commit_wait_q > 0) begin
+        commit_wait_q <= commit_wait_q - 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference update, written from the update pass arithmetic
+  // ==========================================================================
+  verdict_t ref_verdict;
+  cfg_t     ref_cfg;
+  longint   stat_changed = 0;
+  longint   stat_left = 0;
+  longint   stat_right = 0;
+  longint   stat_nonzero = 0;
+  longint   stat_sat = 0;
+  longint   stat_leak = 0;
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    if (value < low) begin
+      return low;
+    end
+    if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
+  function automatic longint floor_div_pow2(input longint value, input int shift);
+    longint divisor;
+    longint quotient;
+    divisor  = longint'(1) << shift;
+    quotient = value / divisor;
+    if ((value % divisor != 0) && (value < 0)) begin
+      quotient = quotient - 1;
+    end
+    return quotient;
+  endfunction
+
+  // round(v, m): nearest integer to v / 2^m, ties to even
+  function automatic longint round_even(input longint value, input int shift);
+    longint quotient;
+    longint twice_rest;
+    longint divisor;
+    divisor    = longint'(1) << shift;
+    quotient   = floor_div_pow2(value, shift);
+    twice_rest = 2 * (value - quotient * divisor);
+    if (twice_rest > divisor || (twice_rest == divisor && (quotient % 2 != 0))) begin
+      quotient = quotient + 1;
+    end
+    return quotient;
+  endfunction
+
+  function automatic int lead_of(input logic [31:0] power);
+    for (int position = 31; position >= 0; position--) begin
+      if (power[position]) begin
+        return position;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int walsh_sign(input int line, input int index);
+    int ones;
+    ones = 0;
+    for (int position = 0; position < 4; position++) begin
+      ones += ((line >> position) & (index >> position) & 1);
+    end
+    return (ones % 2 != 0) ? -1 : 1;
+  endfunction
+
+  function automatic int step_exp_of(input int line);
+    return int'(ref_cfg.step_exp[line*STEP_EXP_W+:STEP_EXP_W]);
+  endfunction
+
+  function automatic longint update_part(input longint coef, input longint error, input int in_line,
+                                         input int out_line, input int scale);
+    longint clip;
+    longint step;
+    longint delta;
+    longint leak;
+    longint result;
+    int     shift;
+    clip = longint'(ref_cfg.clip_track);
+    step = walsh_sign(in_line, int'(ref_verdict.walsh)) * clamp(error, -clip, clip);
+    shift = 16 + scale - step_exp_of(out_line) -
+        lead_of(ref_verdict.power_est[out_line*STAT_W+:STAT_W]) / 2 -
+        (ref_verdict.batch ? int'(ref_cfg.batch_shift) : 0);
+    if (shift >= 0) begin
+      delta = step * (longint'(1) << shift);
+      stat_left++;
+    end else begin
+      delta = round_even(step, -shift);
+      stat_right++;
+    end
+    leak = 0;
+    if (ref_cfg.leak_shift != 0) begin
+      leak = floor_div_pow2(coef, int'(ref_cfg.leak_shift));
+      if (leak != 0) begin
+        stat_leak++;
+      end
+    end
+    if (delta != 0) begin
+      stat_nonzero++;
+    end
+    result = coef - leak - delta;
+    if (result > 32767 || result < -32768) begin
+      stat_sat++;
+    end
+    return clamp(result, -32768, 32767);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] reference_word(input logic [DATA_W-1:0] old_word,
+                                                       input int tone, input int word);
+    logic   [DATA_W-1:0] new_word;
+    int                  per_beat;
+    int                  beat;
+    int                  lane_cycle;
+    int                  pair;
+    int                  out_line;
+    int                  in_line;
+    int                  scale;
+    logic   [      31:0] error;
+    longint              coef_re;
+    longint              coef_im;
+    new_word   = old_word;
+    per_beat   = 4 * NUM_BEATS - 1;
+    beat       = word / per_beat;
+    lane_cycle = word % per_beat;
+    scale      = int'(scales[tone/16]);
+    for (int lane = 0; lane < 4; lane++) begin
+      pair     = (lane_cycle < 4 * beat + lane) ? lane_cycle : lane_cycle + 1;
+      out_line = 4 * (pair / 4) + lane;
+      in_line  = 4 * beat + pair % 4;
+      if (out_line < NUM_LINES && in_line < NUM_LINES && out_line != in_line &&
+          ref_verdict.accepted[out_line] && ref_verdict.effective[out_line] &&
+          ref_verdict.effective[in_line] && !ref_verdict.joining[out_line] &&
+          !ref_verdict.joining[in_line]) begin
+        stat_changed++;
+        error = err_mem[tone*4+out_line/4][32*(out_line%4)+:32];
+        coef_re = longint'($signed(old_word[32*lane+:16]));
+        coef_im = longint'($signed(old_word[32*lane+16+:16]));
+        new_word[32*lane+:16] =
+            16'(update_part(coef_re, longint'($signed(error[15:0])), in_line, out_line, scale));
+        new_word[32*lane+16+:16] =
+            16'(update_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
+      end
+    end
+    return new_word;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  // The test sequence opens a pass by changing sb_pass, which clears the
+  // counters here.
+  logic sb_armed;
+  int   sb_tones;
+  int   sb_pass;
+  int   sb_seen;
+  int   sb_writes;
+  int   sb_reads;
+  int   sb_missed;
+  int   sb_offered;
+
+  always @(posedge clk) begin
+    if (sb_pass != sb_seen) begin
+      sb_seen    <= sb_pass;
+      sb_writes  <= 0;
+      sb_reads   <= 0;
+      sb_missed  <= 0;
+      sb_offered <= 0;
+    end else if (rst_n && sb_armed) begin
+      if (upd_store_coef_rd_req && store_upd_coef_rd_gnt) begin
+        if (int'(upd_store_coef_rd_addr) != (sb_reads / COEF_WORDS) * COEF_STRIDE +
+            sb_reads % COEF_WORDS) begin
+          fail($sformatf("read %0d at %h out of order", sb_reads, upd_store_coef_rd_addr));
+        end
+        sb_reads <= sb_reads + 1;
+      end
+      if (coef_free_q && sb_reads < sb_tones * COEF_WORDS) begin
+        sb_offered <= sb_offered + 1;
+        if (!upd_store_coef_rd_req) begin
+          sb_missed <= sb_missed + 1;
+        end
+      end
+      if (upd_store_coef_wr_en) begin
+        int expect_addr;
+        expect_addr = (sb_writes / COEF_WORDS) * COEF_STRIDE + sb_writes % COEF_WORDS;
+        if (int'(upd_store_coef_wr_addr) != expect_addr) begin
+          fail($sformatf(
+               "write %0d at %h, expected %h", sb_writes, upd_store_coef_wr_addr, expect_addr));
+        end else if (upd_store_coef_wr_data !== expect_mem[expect_addr]) begin
+          fail($sformatf(
+               "word %h: got %h expected %h (read %h)",
+               expect_addr,
+               upd_store_coef_wr_data,
+               expect_mem[expect_addr],
+               before_mem[expect_addr]
+               ));
+        end
+        sb_writes <= sb_writes + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  function automatic logic [15:0] random_part(input int small_range);
+    case ($urandom_range(
+        0, 11
+    ))
+      0:       return 16'h8000;
+      1:       return 16'h7FFF;
+      2:       return 16'h0000;
+      3:       return 16'h0001;
+      4:       return 16'hFFFF;
+      5, 6, 7: return 16'($urandom_range(0, 2 * small_range) - small_range);
+      default: return 16'($urandom());
+    endcase
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_word(input int small_range);
+    logic [DATA_W-1:0] word;
+    for (int part = 0; part < 8; part++) begin
+      word[16*part+:16] = random_part(small_range);
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] random_power();
+    case ($urandom_range(
+        0, 19
+    ))
+      0:       return 32'd0;
+      1:       return 32'hFFFF_FFFF;
+      2:       return 32'd1;
+      default: return $urandom() >> $urandom_range(0, 31);
+    endcase
+  endfunction
+
+  function automatic logic [14:0] random_clip();
+    case ($urandom_range(
+        0, 7
+    ))
+      0:       return 15'd0;
+      1:       return 15'h7FFF;
+      2:       return 15'd1;
+      3:       return 15'h0400;
+      4:       return 15'($urandom_range(0, 4096));
+      default: return 15'($urandom());
+    endcase
+  endfunction
+
+  // Settings and verdict of one pass. A centred pass picks step exponents
+  // that put most shifts near zero, where rounding and saturation both act.
+  task automatic randomize_pass(input int tone_count);
+    int        exp_max;
+    bit        centred;
+    line_set_t effective;
+    line_set_t joining;
+    line_set_t accepted;
+    exp_max         = (1 << STEP_EXP_W) - 1;
+    centred         = $urandom_range(0, 1) == 1;
+
+    cfg             = '0;
+    cfg.tone_count  = TONE_CNT_W'(MAX_TONES);
+    cfg.batch_shift = 4'($urandom_range(0, 15));
+    cfg.leak_shift  = ($urandom_range(0, 2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+    cfg.clip_track  = random_clip();
+    cfg.clip_join   = 15'h3FFF;
+
+    effective       = '0;
+    joining         = '0;
+    accepted        = '0;
+    for (int line = 0; line < MAX_LINES; line++) begin
+      if ($urandom_range(0, 9) < 7) begin
+        effective[line] = 1'b1;
+      end else if ($urandom_range(0, 2) == 0) begin
+        joining[line] = 1'b1;
+      end
+      if ((effective[line] || joining[line]) && $urandom_range(0, 9) < 8) begin
+        accepted[line] = 1'b1;
+      end
+    end
+    if ((accepted & LINE_MASK) == '0) begin
+      accepted[$urandom_range(0, NUM_LINES-1)] = 1'b1;
+    end
+    // rows above the build's lines carry no meaning
+    if (NUM_LINES < MAX_LINES) begin
+      accepted[MAX_LINES-1] = $urandom_range(0, 1) == 1;
+    end
+
+    mon_upd_verdict            = '0;
+    mon_upd_verdict.effective  = effective;
+    mon_upd_verdict.joining    = joining;
+    mon_upd_verdict.accepted   = accepted;
+    mon_upd_verdict.batch      = $urandom_range(0, 1) == 1;
+    mon_upd_verdict.walsh      = 4'($urandom_range(0, 15));
+    mon_upd_verdict.tone_count = TONE_CNT_W'(tone_count);
+
+    for (int line = 0; line < MAX_LINES; line++) begin
+      logic [31:0] power;
+      int          step_exp;
+      power    = random_power();
+      step_exp = $urandom_range(0, exp_max);
+      if (centred) begin
+        step_exp = 16 + 3 - lead_of(power) / 2 -
+            (mon_upd_verdict.batch ? int'(cfg.batch_shift) : 0) - $urandom_range(0, 22) + 17;
+        step_exp = int'(clamp(longint'(step_exp), 0, longint'(exp_max)));
+      end
+      mon_upd_verdict.power_est[line*STAT_W+:STAT_W] = power;
+      cfg.step_exp[line*STEP_EXP_W+:STEP_EXP_W]      = STEP_EXP_W'(step_exp);
+    end
+
+    for (int group = 0; group < NUM_SCALE_GROUPS; group++) begin
+      scales[group] = scale_t'($urandom_range(0, 7));
+    end
+  endtask
+
+  task automatic fill_memories();
+    for (int addr = 0; addr < COEF_DEPTH; addr++) begin
+      coef_mem[addr] = random_word(2048);
+    end
+    for (int addr = 0; addr < ERR_DEPTH; addr++) begin
+      err_mem[addr] = random_word(1024);
+    end
+  endtask
+
+  task automatic refresh_errors(input int tone_count);
+    for (int addr = 0; addr < tone_count * 4; addr++) begin
+      err_mem[addr] = random_word(1024);
+    end
+  endtask
+
+  task automatic compute_expected(input int tone_count);
+    ref_verdict = mon_upd_verdict;
+    ref_cfg     = cfg;
+    for (int addr = 0; addr < COEF_DEPTH; addr++) begin
+      before_mem[addr] = coef_mem[addr];
+      expect_mem[addr] = coef_mem[addr];
+    end
+    for (int tone = 0; tone < tone_count; tone++) begin
+      for (int word = 0; word < COEF_WORDS; word++) begin
+        int addr;
+        addr             = tone * COEF_STRIDE + word;
+        expect_mem[addr] = reference_word(coef_mem[addr], tone, word);
+      end
+    end
+  endtask
+
+  task automatic send_verdict();
+    @(posedge clk);
+    mon_upd_valid <= 1'b1;
+    @(posedge clk);
+    mon_upd_valid <= 1'b0;
+  endtask
+
+  task automatic arm_scoreboard(input int tone_count);
+    sb_armed = 1'b1;
+    sb_tones = tone_count;
+    sb_pass  = sb_pass + 1;
+  endtask
+
+  task automatic check_memory(input int tone_count, input string label);
+    for (int addr = 0; addr < COEF_DEPTH; addr++) begin
+      if (coef_mem[addr] !== expect_mem[addr]) begin
+        fail($sformatf(
+             "%s: RAM word %h holds %h, expected %h", label, addr, coef_mem[addr], expect_mem[addr]
+             ));
+        break;
+      end
+    end
+    if (sb_writes != tone_count * COEF_WORDS) begin
+      fail($sformatf(
+           "%s: %0d commit writes, expected %0d", label, sb_writes, tone_count * COEF_WORDS));
+    end
+  endtask
+
+  // ==========================================================================
+  // Passes
+  // ==========================================================================
+  task automatic run_pass(input int tone_count, input string label, input bit loaded_check,
+                          input bit mid_verdict);
+    int unsigned start_cycle;
+    int unsigned length;
+    int unsigned watchdog;
+    bit          done;
+    compute_expected(tone_count);
+    arm_scoreboard(tone_count);
+    send_verdict();
+    @(posedge clk);
+    start_cycle = cycle;
+    watchdog    = 40 * tone_count * COEF_WORDS + 20_000;
+    done        = 1'b0;
+    #0.1;
+    if (!upd_all_pass_active) begin
+      fail($sformatf("%s: pass did not start", label));
+    end
+    while (!done) begin
+      @(posedge clk);
+      if (upd_store_pass_done) begin
+        done = 1'b1;
+      end else if (cycle - start_cycle > watchdog) begin
+        fail($sformatf("%s: watchdog after %0d cycles", label, watchdog));
+        done = 1'b1;
+      end else if (mid_verdict && cycle - start_cycle == 100) begin
+        // A verdict without accepted rows during the pass is ignored, and
+        // step settings written during the pass apply from the next pass.
+        verdict_t held;
+        held = mon_upd_verdict;
+        mon_upd_verdict.accepted <= '0;
+        mon_upd_verdict.walsh    <= ~held.walsh;
+        mon_upd_valid            <= 1'b1;
+        cfg.step_exp             <= ~cfg.step_exp;
+        cfg.batch_shift          <= ~cfg.batch_shift;
+        cfg.leak_shift           <= ~cfg.leak_shift;
+        cfg.clip_track           <= ~cfg.clip_track;
+        @(posedge clk);
+        mon_upd_valid   <= 1'b0;
+        mon_upd_verdict <= held;
+      end
+    end
+    length = cycle - start_cycle;
+    @(posedge clk);
+    @(posedge clk);
+    sb_armed = 1'b0;
+    if (upd_all_pass_active) begin
+      fail($sformatf("%s: active after the done pulse", label));
+    end
+    if (upd_store_commit_below != TONE_CNT_W'(tone_count) ||
+        upd_store_read_below != TONE_CNT_W'(tone_count)) begin
+      fail($sformatf(
+           "%s: progress %0d/%0d at the end, expected %0d",
+           label,
+           upd_store_read_below,
+           upd_store_commit_below,
+           tone_count
+           ));
+    end
+    check_memory(tone_count, label);
+    $display("%s: %0d tones, %0d cycles (%0d per tone), %0d of %0d free read slots unused", label,
+             tone_count, length, length / tone_count, sb_missed, sb_offered);
+    // Only a tone that needs a whole tone period of free slots hides the
+    // commit round trip, so small builds are not held to this.
+    if (loaded_check && COEF_WORDS >= TONE_PERIOD - CANC_BUSY && sb_missed > NUM_BEATS + 4) begin
+      fail($sformatf("%s: %0d free coefficient slots left unused", label, sb_missed));
+    end
+    if (loaded_check && tone_count == MAX_TONES && length > PASS_LIMIT) begin
+      fail($sformatf("%s: pass of %0d cycles exceeds 8 symbols", label, length));
+    end
+  endtask
+
+  task automatic set_modes(input int choice);
+    case (choice % 4)
+      0: begin
+        coef_mode   = SLOTS_LOADED;
+        tap_mode    = SLOTS_LOADED;
+        commit_mode = COMMIT_SHORT;
+      end
+      1: begin
+        coef_mode   = SLOTS_RANDOM;
+        tap_mode    = SLOTS_RANDOM;
+        coef_pct    = $urandom_range(3, 100);
+        tap_pct     = $urandom_range(3, 100);
+        commit_mode = COMMIT_LONG;
+      end
+      2: begin
+        coef_mode   = SLOTS_ALL;
+        tap_mode    = SLOTS_RANDOM;
+        tap_pct     = $urandom_range(20, 100);
+        commit_mode = COMMIT_SHORT;
+      end
+      default: begin
+        coef_mode   = SLOTS_RANDOM;
+        tap_mode    = SLOTS_ALL;
+        coef_pct    = $urandom_range(30, 100);
+        commit_mode = ($urandom_range(0, 1) == 1) ? COMMIT_LONG : COMMIT_SHORT;
+      end
+    endcase
+  endtask
+
+  function automatic int random_tone_count();
+    int limit;
+    limit = (MAX_TONES < 80) ? MAX_TONES : 80;
+    case ($urandom_range(
+        0, 5
+    ))
+      0:       return 1;
+      1:       return 2;
+      2:       return limit;
+      default: return $urandom_range(1, limit);
+    endcase
+  endfunction
+
+  // Directed passes: steps that saturate every moving entry, all-zero
+  // coefficients and errors, and full-scale coefficients and errors.
+  task automatic run_directed(input int kind);
+    int    tone_count;
+    string label;
+    tone_count = (MAX_TONES < 16) ? MAX_TONES : 16;
+    set_modes(2);
+    randomize_pass(tone_count);
+    mon_upd_verdict.effective = LINE_MASK;
+    mon_upd_verdict.joining   = '0;
+    mon_upd_verdict.accepted  = LINE_MASK;
+    case (kind)
+      0: begin
+        label                     = "directed saturation";
+        mon_upd_verdict.batch     = 1'b0;
+        mon_upd_verdict.power_est = '0;
+        cfg.step_exp              = '0;
+        cfg.clip_track            = 15'h7FFF;
+        for (int addr = 0; addr < tone_count * 4; addr++) begin
+          err_mem[addr] = random_word(1024);
+        end
+      end
+      1: begin
+        label = "directed zero";
+        for (int addr = 0; addr < tone_count * 4; addr++) begin
+          err_mem[addr] = '0;
+        end
+        for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
+          coef_mem[addr] = '0;
+        end
+      end
+      default: begin
+        label          = "directed full scale";
+        cfg.clip_track = 15'h7FFF;
+        cfg.leak_shift = 4'd1;
+        for (int addr = 0; addr < tone_count * 4; addr++) begin
+          for (int part = 0; part < 8; part++) begin
+            err_mem[addr][16*part+:16] = ($urandom_range(0, 1) == 1) ? 16'h8000 : 16'h7FFF;
+          end
+        end
+        for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
+          for (int part = 0; part < 8; part++) begin
+            coef_mem[addr][16*part+:16] = ($urandom_range(0, 1) == 1) ? 16'h8000 : 16'h7FFF;
+          end
+        end
+      end
+    endcase
+    run_pass(tone_count, label, 1'b0, 1'b0);
+  endtask
+
+  // A verdict without accepted rows, or with rows only above the build's
+  // lines, starts nothing.
+  task automatic check_no_start();
+    randomize_pass(4);
+    mon_upd_verdict.accepted = mon_upd_verdict.accepted & ~LINE_MASK;
+    send_verdict();
+    repeat (20) begin
+      @(posedge clk);
+      if (upd_all_pass_active || upd_store_coef_rd_req || upd_store_tap_rd_req ||
+          upd_store_commit_req || upd_store_coef_wr_en) begin
+        fail("verdict without accepted rows started a pass");
+      end
+    end
+  endtask
+
+  // Reset in the middle of a pass, then a verdict in the first cycle after
+  // the reset ends.
+  task automatic check_reset_in_pass(input int delay);
+    int tone_count;
+    tone_count = (MAX_TONES < 48) ? MAX_TONES : 48;
+    set_modes(2);
+    randomize_pass(tone_count);
+    refresh_errors(tone_count);
+    compute_expected(tone_count);
+    arm_scoreboard(tone_count);
+    send_verdict();
+    repeat (delay) @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    sb_armed = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      #0.1;
+      if (upd_all_pass_active || upd_store_coef_rd_req || upd_store_tap_rd_req ||
+          upd_store_commit_req || upd_store_coef_wr_en || upd_store_pass_done) begin
+        fail("updater output active in reset");
+      end
+    end
+    @(posedge clk);
+    rst_n <= 1'b1;
+    randomize_pass(tone_count);
+    refresh_errors(tone_count);
+    compute_expected(tone_count);
+    arm_scoreboard(tone_count);
+    mon_upd_valid <= 1'b1;
+    @(posedge clk);
+    mon_upd_valid <= 1'b0;
+    @(posedge clk);
+    #0.1;
+    if (!upd_all_pass_active) begin
+      fail("verdict in the first cycle after reset did not start a pass");
+    end
+    while (!upd_store_pass_done) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+    @(posedge clk);
+    sb_armed = 1'b0;
+    check_memory(tone_count, "after reset");
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  initial begin
+    int seed;
+    int passes;
+    bit full_pass;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("passes=%d", passes)) begin
+      passes = 24;
+    end
+    full_pass      = $test$plusargs("full_pass");
+    rst_n          = 1'b0;
+    cycle          = 0;
+    phase_q        = 0;
+    period_q       = TONE_PERIOD;
+    coef_free_q    = 1'b0;
+    tap_free_q     = 1'b0;
+    coef_v1        = 1'b0;
+    coef_v2        = 1'b0;
+    coef_v3        = 1'b0;
+    tap_v1         = 1'b0;
+    tap_v2         = 1'b0;
+    tap_v3         = 1'b0;
+    wr_v1          = 1'b0;
+    commit_armed_q = 1'b0;
+    commit_wait_q  = 0;
+    commit_now_q   = 1'b0;
+    sb_armed       = 1'b0;
+    sb_tones       = 0;
+    sb_pass        = 0;
+    sb_seen        = 0;
+    sb_writes      = 0;
+    sb_reads       = 0;
+    sb_missed      = 0;
+    sb_offered     = 0;
+    void'($urandom(seed));
+    $display("updater test: %0d lines, %0d tones, seed %0d", NUM_LINES, MAX_TONES, seed);
+
+    cfg             = '0;
+    scales          = '0;
+    mon_upd_verdict = '0;
+    fill_memories();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      int tone_count;
+      tone_count = random_tone_count();
+      set_modes(pass);
+      randomize_pass(tone_count);
+      refresh_errors(tone_count);
+      run_pass(tone_count, $sformatf("pass %0d mode %0d", pass, pass % 4), pass % 4 == 0,
+               pass % 5 == 3);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+
+    for (int kind = 0; kind < 3; kind++) begin
+      run_directed(kind);
+    end
+    check_no_start();
+    check_reset_in_pass(200 + $urandom_range(0, 600));
+    check_reset_in_pass($urandom_range(0, 8));
+
+    if (full_pass) begin
+      set_modes(0);
+      randomize_pass(MAX_TONES);
+      refresh_errors(MAX_TONES);
+      run_pass(MAX_TONES, "full pass, loaded slots", 1'b1, 1'b0);
+    end
+
+    $display(
+        "entries changed %0d: left shifts %0d, right shifts %0d, non-zero steps %0d, leak %0d, saturated %0d",
+        stat_changed, stat_left, stat_right, stat_nonzero, stat_leak, stat_sat);
+    if (stat_left == 0 || stat_right == 0 || stat_nonzero == 0 || stat_sat == 0 ||
+        stat_leak == 0) begin
+      fail("the random settings missed a class of update");
+    end
+    if (errors != 0) begin
+      $fatal(1, "updater test FAILED with %0d errors", errors);
+    end
+    $display("updater test PASSED");
+    $finish;
+  end
+
+endmodule

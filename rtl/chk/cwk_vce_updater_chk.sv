@@ -1,0 +1,358 @@
+// ============================================================================
+// cwk_vce_updater_chk.sv : updater assertions
+// ============================================================================
+
+// Assertions disable on the asynchronous reset, which lint reports as a
+// synchronous use of rst_n.
+/* verilator lint_off SYNCASYNCNET */
+module cwk_vce_updater_chk
+  import cwk_vce_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       mon_upd_valid,
+  input verdict_t                   mon_upd_verdict,
+  input logic                       upd_store_coef_rd_req,
+  input logic     [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
+  input logic                       store_upd_coef_rd_gnt,
+  input logic                       store_upd_coef_rd_valid,
+  input logic     [     DATA_W-1:0] ram_upd_coef,
+  input logic                       upd_store_tap_rd_req,
+  input logic     [ TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
+  input logic                       store_upd_tap_rd_gnt,
+  input logic                       store_upd_tap_rd_valid,
+  input logic                       upd_store_commit_req,
+  input logic     [     TONE_W-1:0] upd_store_commit_tone,
+  input logic                       store_upd_commit_gnt,
+  input logic                       upd_store_coef_wr_en,
+  input logic     [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
+  input logic     [     DATA_W-1:0] upd_store_coef_wr_data,
+  input logic                       upd_store_tap_wr_en,
+  input logic                       upd_all_pass_active,
+  input logic     [ TONE_CNT_W-1:0] upd_store_read_below,
+  input logic     [ TONE_CNT_W-1:0] upd_store_commit_below,
+  input logic                       upd_store_pass_done
+);
+
+  localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
+  localparam int WORD_CNT_W = TONE_CNT_W + LANE_CYCLE_W + 1;
+  localparam int BURST_CNT_W = LANE_CYCLE_W + 1;
+
+  logic coef_fire;
+  logic tap_fire;
+  logic commit_fire;
+  logic verdict_start;
+
+  assign coef_fire     = upd_store_coef_rd_req && store_upd_coef_rd_gnt;
+  assign tap_fire      = upd_store_tap_rd_req && store_upd_tap_rd_gnt;
+  assign commit_fire   = upd_store_commit_req && store_upd_commit_gnt;
+  assign verdict_start = mon_upd_valid && ((mon_upd_verdict.accepted & LINE_MASK) != '0);
+
+  logic unused_verdict;
+  assign unused_verdict = ^{mon_upd_verdict.batch, mon_upd_verdict.walsh, mon_upd_verdict.power_est};
+
+  // --------------------------------------------------------------------------
+  // Pass start and end
+  // --------------------------------------------------------------------------
+  a_no_start_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_start |-> !upd_all_pass_active)
+  else $error("verdict with accepted rows while a pass runs");
+
+  a_no_verdict_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_upd_valid |=> !verdict_start)
+  else $error("verdict with accepted rows right after another verdict");
+
+  a_start_raises_active :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_start |-> ##2 upd_all_pass_active)
+  else $error("accepted verdict did not start a pass");
+
+  a_sets_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> ((mon_upd_verdict.effective & mon_upd_verdict.joining) == '0))
+  else $error("line both effective and joining in a verdict");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_store_pass_done |-> $fell(
+      upd_all_pass_active
+  ))
+  else $error("pass done without the end of a pass");
+
+  a_active_falls_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_all_pass_active ##1 !upd_all_pass_active |-> upd_store_pass_done)
+  else $error("pass ended without its done pulse");
+
+  a_no_tap_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !upd_store_tap_wr_en)
+  else $error("tap write without FEQ tracking");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !upd_all_pass_active |-> !upd_store_coef_rd_req && !upd_store_tap_rd_req &&
+                             !upd_store_commit_req && !upd_store_coef_wr_en)
+  else $error("request outside a pass");
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_coef_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_rd_req && !store_upd_coef_rd_gnt |=>
+      upd_store_coef_rd_req && $stable(
+      upd_store_coef_rd_addr
+  ))
+  else $error("coefficient read request dropped before its grant");
+
+  a_tap_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req && !store_upd_tap_rd_gnt |=>
+      upd_store_tap_rd_req && $stable(
+      upd_store_tap_rd_addr
+  ))
+  else $error("error read request dropped before its grant");
+
+  a_commit_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_commit_req && !store_upd_commit_gnt |=>
+      upd_store_commit_req && $stable(
+      upd_store_commit_tone
+  ))
+  else $error("commit request dropped before its grant");
+
+  a_coef_data_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coef_fire |-> ##RAM_RD_LAT store_upd_coef_rd_valid)
+  else $error("coefficient read data not on the bus RAM_RD_LAT cycles after the grant");
+
+  a_tap_data_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tap_fire |-> ##RAM_RD_LAT store_upd_tap_rd_valid)
+  else $error("error read data not on the bus RAM_RD_LAT cycles after the grant");
+
+  a_error_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req |-> upd_store_tap_rd_addr[TAP_ADDR_W-1])
+  else $error("error read outside the error buffer region");
+
+  a_coef_word_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_rd_req |->
+      upd_store_coef_rd_addr[LANE_CYCLE_W-1:0] < LANE_CYCLE_W'(COEF_WORDS))
+  else $error("coefficient read past the tone's words");
+
+  // --------------------------------------------------------------------------
+  // Pass bookkeeping
+  // --------------------------------------------------------------------------
+  line_set_t                   moving_rows_q;
+  line_set_t                   moving_cols_q;
+  logic      [ TONE_CNT_W-1:0] tone_count_q;
+  logic      [ WORD_CNT_W-1:0] coef_reads_q;
+  logic      [ WORD_CNT_W-1:0] tap_reads_q;
+  logic      [ TONE_CNT_W-1:0] next_commit_q;
+  logic      [BURST_CNT_W-1:0] burst_left_q;
+  logic      [COEF_ADDR_W-1:0] burst_addr_q;
+  logic      [ TONE_CNT_W-1:0] bursts_ended_q;
+  logic                        pass_start;
+
+  assign pass_start = verdict_start && !upd_all_pass_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moving_rows_q  <= '0;
+      moving_cols_q  <= '0;
+      tone_count_q   <= '0;
+      coef_reads_q   <= '0;
+      tap_reads_q    <= '0;
+      next_commit_q  <= '0;
+      burst_left_q   <= '0;
+      burst_addr_q   <= '0;
+      bursts_ended_q <= '0;
+    end else if (pass_start) begin
+      moving_rows_q  <= mon_upd_verdict.accepted & mon_upd_verdict.effective &
+                        ~mon_upd_verdict.joining & LINE_MASK;
+      moving_cols_q <= mon_upd_verdict.effective & ~mon_upd_verdict.joining & LINE_MASK;
+      tone_count_q <= mon_upd_verdict.tone_count;
+      coef_reads_q <= '0;
+      tap_reads_q <= '0;
+      next_commit_q <= '0;
+      burst_left_q <= '0;
+      bursts_ended_q <= '0;
+    end else begin
+      if (coef_fire) begin
+        coef_reads_q <= coef_reads_q + WORD_CNT_W'(1);
+      end
+      if (tap_fire) begin
+        tap_reads_q <= tap_reads_q + WORD_CNT_W'(1);
+      end
+      if (commit_fire) begin
+        next_commit_q <= next_commit_q + TONE_CNT_W'(1);
+        burst_left_q  <= BURST_CNT_W'(COEF_WORDS);
+        burst_addr_q  <= {upd_store_commit_tone, LANE_CYCLE_W'(0)};
+      end else if (upd_store_coef_wr_en) begin
+        burst_left_q <= burst_left_q - BURST_CNT_W'(1);
+        burst_addr_q <= burst_addr_q + COEF_ADDR_W'(1);
+        if (burst_left_q == BURST_CNT_W'(1)) begin
+          bursts_ended_q <= bursts_ended_q + TONE_CNT_W'(1);
+        end
+      end
+    end
+  end
+
+  a_coef_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_rd_req |-> coef_reads_q < WORD_CNT_W'(tone_count_q) * WORD_CNT_W'(COEF_WORDS))
+  else $error("coefficient read request after the pass's reads are done");
+
+  a_tap_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req |-> tap_reads_q < WORD_CNT_W'(tone_count_q) * WORD_CNT_W'(NUM_BEATS))
+  else $error("error read request after the pass's reads are done");
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_fire |-> TONE_CNT_W'(upd_store_commit_tone) == next_commit_q)
+  else $error("commit out of ascending tone order");
+
+  a_commit_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_commit_req |-> TONE_CNT_W'(upd_store_commit_tone) < upd_store_read_below)
+  else $error("commit of a tone not yet read");
+
+  a_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_fire |-> burst_left_q == '0 || (burst_left_q == BURST_CNT_W'(1) && upd_store_coef_wr_en))
+  else $error("commit granted during a burst");
+
+  a_burst_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_store_coef_wr_en == (burst_left_q != '0))
+  else $error("coefficient writes not exactly COEF_WORDS consecutive cycles after a grant");
+
+  a_burst_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_wr_en |-> upd_store_coef_wr_addr == burst_addr_q)
+  else $error("commit write address out of sequence");
+
+  a_commit_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_all_pass_active |-> upd_store_commit_below == bursts_ended_q)
+  else $error("commit_below differs from the bursts ended");
+
+  a_progress_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_all_pass_active |-> upd_store_commit_below <= upd_store_read_below &&
+                            upd_store_read_below <= tone_count_q)
+  else $error("progress counters out of order");
+
+  a_done_all_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_pass_done |-> upd_store_commit_below == tone_count_q)
+  else $error("pass done before every tone was committed");
+
+  // --------------------------------------------------------------------------
+  // Entries that must not move
+  // --------------------------------------------------------------------------
+  // Commit writes follow the order of the reads, so the words read are
+  // queued and each write is compared with the head. Every entry whose row
+  // is refused, or whose row or column is not tracked, must be written as
+  // it was read.
+  typedef struct packed {
+    logic [COEF_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]      data;
+  } read_word_t;
+
+  logic       [COEF_ADDR_W-1:0] read_addr_queue[$];
+  read_word_t                   read_word_queue[$];
+
+  function automatic logic entry_moves(input int unsigned word, input int unsigned lane,
+                                       input line_set_t rows, input line_set_t cols);
+    int unsigned beat;
+    int unsigned cycle;
+    int unsigned pair;
+    int unsigned out_line;
+    int unsigned in_line;
+    beat     = word / PAIRS_PER_BEAT;
+    cycle    = word % PAIRS_PER_BEAT;
+    pair     = (cycle < beat * NUM_LANES + lane) ? cycle : cycle + 1;
+    out_line = NUM_LANES * (pair / NUM_LANES) + lane;
+    in_line  = NUM_LANES * beat + (pair % NUM_LANES);
+    if (out_line >= NUM_LINES || in_line >= NUM_LINES || out_line == in_line) begin
+      return 1'b0;
+    end
+    return rows[out_line] && cols[in_line];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_queue.delete();
+      read_word_queue.delete();
+    end else begin
+      if (coef_fire) begin
+        read_addr_queue.push_back(upd_store_coef_rd_addr);
+      end
+      if (store_upd_coef_rd_valid) begin
+        if (read_addr_queue.size() == 0) begin
+          $error("coefficient read data without a read");
+        end else begin
+          read_word_queue.push_back({read_addr_queue.pop_front(), ram_upd_coef});
+        end
+      end
+      if (upd_store_coef_wr_en) begin
+        if (read_word_queue.size() == 0) begin
+          $error("commit write of a word the pass did not read: %h", upd_store_coef_wr_addr);
+        end else if (read_word_queue[0].addr != upd_store_coef_wr_addr) begin
+          $error("commit write %h out of read order, expected %h", upd_store_coef_wr_addr,
+                 read_word_queue[0].addr);
+        end else begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (!entry_moves(
+                    int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]),
+                    lane,
+                    moving_rows_q,
+                    moving_cols_q
+                )) begin
+              a_frozen_entry :
+              assert (upd_store_coef_wr_data[32*lane+:32] == read_word_queue[0].data[32*lane+:32])
+              else
+                $error(
+                    "entry that must not move changed: addr %h lane %0d",
+                    upd_store_coef_wr_addr,
+                    lane
+                );
+            end
+          end
+        end
+        if (read_word_queue.size() != 0) begin
+          void'(read_word_queue.pop_front());
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .mon_upd_valid          (mon_upd_valid),
+  .mon_upd_verdict        (mon_upd_verdict),
+  .upd_store_coef_rd_req  (upd_store_coef_rd_req),
+  .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
+  .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
+  .store_upd_coef_rd_valid(store_upd_coef_rd_valid),
+  .ram_upd_coef           (ram_upd_coef),
+  .upd_store_tap_rd_req   (upd_store_tap_rd_req),
+  .upd_store_tap_rd_addr  (upd_store_tap_rd_addr),
+  .store_upd_tap_rd_gnt   (store_upd_tap_rd_gnt),
+  .store_upd_tap_rd_valid (store_upd_tap_rd_valid),
+  .upd_store_commit_req   (upd_store_commit_req),
+  .upd_store_commit_tone  (upd_store_commit_tone),
+  .store_upd_commit_gnt   (store_upd_commit_gnt),
+  .upd_store_coef_wr_en   (upd_store_coef_wr_en),
+  .upd_store_coef_wr_addr (upd_store_coef_wr_addr),
+  .upd_store_coef_wr_data (upd_store_coef_wr_data),
+  .upd_store_tap_wr_en    (upd_store_tap_wr_en),
+  .upd_all_pass_active    (upd_all_pass_active),
+  .upd_store_read_below   (upd_store_read_below),
+  .upd_store_commit_below (upd_store_commit_below),
+  .upd_store_pass_done    (upd_store_pass_done)
+);
