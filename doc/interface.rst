@@ -469,6 +469,26 @@ E+1 runs, the tag is E+1 if the tone has already been committed in this pass
 and E otherwise. Bypassed beats carry the value of E when they pass the
 checks.
 
+8.6 FEQ Tracking
+----------------
+
+With FEQ tracking built in (CWK_VCE_FEQ_TRACK_EN), the update pass also moves
+the tap of every line that is effective and accepted in the sync symbol. With
+m the tap's complex mantissa, e its exponent and u = w_i(k) r_i, the new
+mantissa is
+
+.. code-block:: text
+
+   m <- sat(m - round(m u, PILOT_SHIFT + 1 + FEQ_MU_SHIFT), 14)
+
+where m u is the exact complex product. The exponent is kept. The error
+buffer holds r_i clipped at the level in force when it was stored, so no
+further clip is applied. The taps of other lines are written back unchanged.
+The G tap words of a tone are written during the tone's commit, so a tone
+reads its taps and its coefficients from the same epoch. FEQ_MU_SHIFT is
+sampled when the pass starts. Without FEQ tracking the taps change only
+through the host RAM window.
+
 9 Registers
 ===========
 
