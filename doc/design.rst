@@ -166,13 +166,15 @@ estimate and sends the verdict to the updater, which starts a pass when any row
 is accepted.
 
 ``mon_lc_counts_final`` is high when the monitor has processed the symbol-end
-marker of every symbol that has started. It is low in the cycle after
-``ing_lc_sym_start``, because a one-beat symbol can be followed at once by the
-next symbol's first beat, and ``lc_ing_sym_ready`` follows it without a
-register. The line controller's
-``lc_ing_sym_ready`` is high when that holds and no line update is in
-progress, so the next symbol's effective set is formed only after the previous
-symbol has left the lanes.
+marker of every symbol that has started. A line's ``mon_lc_collapse`` pulse
+comes two cycles after the result record that brings its count to a quarter,
+and ``mon_lc_counts_final`` rises three cycles after the symbol-end record, so
+it follows the symbol's last collapse pulse by at least one cycle. It is low in
+the cycle after ``ing_lc_sym_start``, because a one-beat symbol can be followed
+at once by the next symbol's first beat, and ``lc_ing_sym_ready`` follows it
+without a register. The line controller's ``lc_ing_sym_ready`` is high when
+that holds and no line update is in progress, so the next symbol's effective
+set is formed only after the previous symbol has left the lanes.
 
 5 Primitives
 ============

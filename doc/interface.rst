@@ -403,13 +403,56 @@ the symbol boundary. The SYNC_OVERRUN event is then raised once and counted,
 none of the symbol's errors are stored, and it starts no pass. Its sums are
 still formed, so its power still updates P_i.
 
-8.3 Verdict and Power Estimate
-------------------------------
+8.3 Verdict, Impulse Gate and Collapse
+--------------------------------------
 
-At the end of a sync symbol every line gets a verdict. Row i is accepted when
+At the end of a sync symbol every line gets a verdict. Row i qualifies when
 the symbol was well formed, had no overrun, and line i was effective or
-joining. ACCEPTED_COUNT of a line counts its accepted rows. The impulse gate of
-the robustness monitor, which will further refuse rows, is not yet built.
+joining. A qualifying row is accepted when its line is seeded and the impulse
+gate does not refuse it. ACCEPTED_COUNT counts a line's accepted rows and
+GATED_COUNT the rows that the gate refused.
+
+The gate compares the error energy E_i of Section 8.2 with a 48-bit leaky
+average A_i in a log2 domain with quarter steps. For E > 0 whose highest set
+bit is bit l, L(E) = 4l + f, where f is the two-bit value of bits l-1 and l-2
+of E for l >= 2 and 0 for l < 2. L(0) = 0. A row of a seeded line is gated
+when
+
+.. code-block:: text
+
+   L(E_i) > L(A_i) + MARGIN
+
+MARGIN is GATE[7:0], 16 by default, which is 12 dB. PERSIST is GATE[11:8], 4
+by default. Each qualifying row updates its line as shown in the table below,
+where the run count r counts consecutive gated rows of the line and the seed
+S_i keeps the lowest energy of the seeding rows. A row that does not qualify
+changes nothing.
+
+.. table:: Gate update of a qualifying row
+
+   ========  ========================  ========  =====================================  ======
+   Line      Condition                 Row       Update                                 New r
+   ========  ========================  ========  =====================================  ======
+   Unseeded  First row since restart   Seeding   S_i = E_i                              0
+   Unseeded  Second row                Seeding   S_i = min(S_i, E_i)                    0
+   Unseeded  Third row                 Seeding   A_i = min(S_i, E_i), line seeded       0
+   Seeded    Not gated                 Accepted  A_i = A_i + floor((E_i - A_i) / 8)     0
+   Seeded    Gated, r + 1 < PERSIST    Gated     none                                   r + 1
+   Seeded    Gated, r + 1 = PERSIST    Gated     A_i = E_i                              0
+   ========  ========================  ========  =====================================  ======
+
+The first average of a line is thus the lowest energy of three sync symbols,
+and an impulse in one of them is not taken as the floor. A lasting rise of the error floor is gated PERSIST times and then
+becomes the new average.
+
+Every line restarts after reset and whenever the effective or joining set of
+a well-formed sync symbol, overrun or not, differs from that of the previous
+well-formed sync symbol. The restart comes before the symbol's rows are
+judged. It clears A_i, S_i and r and leaves the line unseeded. A malformed sync
+symbol neither restarts the lines nor becomes the previous symbol.
+
+GATE is read when the verdict is formed, a few cycles after the end of the
+sync symbol, so software must change it only between sync symbols.
 
 The running power estimate P_i of a line is updated on every well-formed sync
 symbol in which the line was effective or joining, including one that
@@ -425,6 +468,19 @@ N = 1,
 P_i is a 32-bit unsigned value. M_i never exceeds 2^31 and P_i stays between
 its old value and M_i, so neither needs saturation. The update pass of a sync
 symbol uses P_i as updated by that symbol.
+
+On every symbol, malformed or not, the monitor counts for each line the
+cancelled tones whose output power yr^2 + yi^2 is below COLLAPSE_THRESH,
+compared as unsigned 32-bit values. Effective lines are counted on every
+symbol, joining lines on sync symbols only, and other lines never. When the
+count of a line reaches a quarter of the symbol's tone count N, that is
+4 x count >= N with N as latched at the symbol boundary, the line has left in
+disorder (Section 7.3). This is found once per line and symbol, always before
+the next symbol boundary, so a count that crosses a quarter on the last tone
+still keeps the line out of the next symbol's effective set.
+COLLAPSE_COUNT holds a line's count of the last symbol, loaded at the end of
+every symbol. COLLAPSE_THRESH is read as each tone's results arrive, so
+software must change it only between symbols.
 
 8.4 Update Pass
 ---------------
@@ -630,10 +686,10 @@ line are unmapped, and the statistics of lines at or above NUM_LINES read 0.
    Offset  Name             Value
    ======  ===============  ==================================================
    0x00    ENERGY_LAST      Error energy E_i of the last sync symbol, bits [47:16], saturating
-   0x04    ENERGY_AVG       Leaky average of accepted energies, same units (not yet built)
-   0x08    GATED_COUNT      Rows refused by the impulse gate (not yet built)
+   0x04    ENERGY_AVG       Gate average A_i, bits [47:16]
+   0x08    GATED_COUNT      Rows refused by the impulse gate
    0x0C    ACCEPTED_COUNT   Accepted rows
-   0x10    COLLAPSE_COUNT   Tones under the collapse threshold in the last symbol (not yet built)
+   0x10    COLLAPSE_COUNT   Tones under the collapse threshold in the last symbol
    0x14    POWER_EST        Running power estimate P_i
    ======  ===============  ==================================================
 

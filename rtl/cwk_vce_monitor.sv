@@ -37,8 +37,6 @@ module cwk_vce_monitor
   localparam int LAST_LSB    = ENERGY_W - STAT_W;
   // verilog_format: on
 
-  localparam line_set_t LINES_BUILT = line_set_t'((1 << NUM_LINES) - 1);
-
   // n = ceil(log2 N), the position above the highest set bit of N - 1
   function automatic logic [SHIFT_W-1:0] ceil_log2(input logic [TONE_CNT_W-1:0] count);
     logic [TONE_CNT_W-1:0] below;
@@ -52,20 +50,45 @@ module cwk_vce_monitor
   endfunction
 
   // ==========================================================================
+  // Collapse detection
+  // ==========================================================================
+  line_set_t                             coll_mon_collapse;
+  logic                                  coll_mon_sym_end;
+  logic      [MAX_LINES-1:0][STAT_W-1:0] coll_mon_count;
+
+  cwk_vce_mon_collapse u_collapse (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cfg_collapse_thresh(cfg.collapse_thresh),
+    .mon_coll_effective (lc_mon_effective),
+    .mon_coll_joining   (lc_mon_joining),
+    .mon_coll_sym_start (ing_mon_sym_start),
+    .mon_coll_tone_count(ing_mon_tone_count),
+    .mon_coll_res_valid (canc_mon_res_valid),
+    .mon_coll_res       (canc_mon_res),
+    .coll_mon_collapse  (coll_mon_collapse),
+    .coll_mon_sym_end   (coll_mon_sym_end),
+    .coll_mon_count     (coll_mon_count)
+  );
+
+  assign mon_lc_collapse = coll_mon_collapse;
+
+  // ==========================================================================
   // Symbol-end accounting
   // ==========================================================================
-  logic                 res_sym_end;
+  // A symbol is closed once its end record has left the collapse counts,
+  // one cycle after its last collapse pulse at the latest, so the line
+  // controller has taken every collapse before it forms the next set.
   logic [PENDING_W-1:0] pending_q;
   logic [PENDING_W-1:0] pending_d;
 
-  assign res_sym_end = canc_mon_res_valid && canc_mon_res.sym_end;
-  assign pending_d   = pending_q + PENDING_W'(ing_mon_sym_start) - PENDING_W'(res_sym_end);
+  assign pending_d = pending_q + PENDING_W'(ing_mon_sym_start) - PENDING_W'(coll_mon_sym_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q           <= '0;
       mon_lc_counts_final <= 1'b1;
-    end else if (ing_mon_sym_start || res_sym_end) begin
+    end else if (ing_mon_sym_start || coll_mon_sym_end) begin
       pending_q           <= pending_d;
       mon_lc_counts_final <= (pending_d == '0);
     end
@@ -90,20 +113,44 @@ module cwk_vce_monitor
   // ==========================================================================
   // Stage 1: verdict and mean power
   // ==========================================================================
-  logic                    well_formed_v0;
-  logic                    send_v0;
-  line_set_t               member_v0;
-  logic      [SHIFT_W-1:0] mean_shift_v0;
+  logic                 well_formed_v0;
+  logic                 send_v0;
+  logic [NUM_LINES-1:0] member_v0;
+  logic [  SHIFT_W-1:0] mean_shift_v0;
 
   assign well_formed_v0 = !ef_mon_summary.malformed;
   assign send_v0        = well_formed_v0 && !ef_mon_summary.overrun;
-  assign member_v0      = (ef_mon_summary.effective | ef_mon_summary.joining) & LINES_BUILT;
+  assign member_v0      = NUM_LINES'(ef_mon_summary.effective | ef_mon_summary.joining);
   assign mean_shift_v0  = ceil_log2(ef_mon_summary.tone_count);
+
+  // ==========================================================================
+  // Impulse gate
+  // ==========================================================================
+  line_set_t                             gate_mon_accepted_v1;
+  logic      [MAX_LINES-1:0][STAT_W-1:0] gate_mon_energy_avg;
+  logic      [MAX_LINES-1:0][STAT_W-1:0] gate_mon_gated_count;
+  logic      [MAX_LINES-1:0][STAT_W-1:0] gate_mon_accepted_count;
+
+  cwk_vce_mon_gate u_gate (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_gate_margin        (cfg.gate_margin),
+    .cfg_gate_persist       (cfg.gate_persist),
+    .mon_gate_valid         (ef_mon_valid),
+    .mon_gate_well_formed   (well_formed_v0),
+    .mon_gate_overrun       (ef_mon_summary.overrun),
+    .mon_gate_effective     (ef_mon_summary.effective),
+    .mon_gate_joining       (ef_mon_summary.joining),
+    .mon_gate_energy        (ef_mon_summary.energy),
+    .gate_mon_accepted_v1   (gate_mon_accepted_v1),
+    .gate_mon_energy_avg    (gate_mon_energy_avg),
+    .gate_mon_gated_count   (gate_mon_gated_count),
+    .gate_mon_accepted_count(gate_mon_accepted_count)
+  );
 
   logic                       valid_v1;
   logic                       send_v1;
   logic      [ NUM_LINES-1:0] update_v1;
-  line_set_t                  accepted_v1;
   line_set_t                  effective_v1;
   line_set_t                  joining_v1;
   logic                       batch_v1;
@@ -121,8 +168,7 @@ module cwk_vce_monitor
   always_ff @(posedge clk) begin
     if (ef_mon_valid) begin
       send_v1       <= send_v0;
-      update_v1     <= well_formed_v0 ? member_v0[NUM_LINES-1:0] : '0;
-      accepted_v1   <= send_v0 ? member_v0 : '0;
+      update_v1     <= well_formed_v0 ? member_v0 : '0;
       effective_v1  <= ef_mon_summary.effective;
       joining_v1    <= ef_mon_summary.joining;
       batch_v1      <= batch_v0;
@@ -146,7 +192,7 @@ module cwk_vce_monitor
 
   always_ff @(posedge clk) begin
     if (valid_v1 && send_v1) begin
-      mon_upd_verdict.accepted   <= accepted_v1;
+      mon_upd_verdict.accepted   <= gate_mon_accepted_v1;
       mon_upd_verdict.effective  <= effective_v1;
       mon_upd_verdict.joining    <= joining_v1;
       mon_upd_verdict.batch      <= batch_v1;
@@ -170,7 +216,6 @@ module cwk_vce_monitor
       logic [ BLEND_W-1:0] blend;
       logic [  STAT_W-1:0] estimate_next;
       logic [  STAT_W-1:0] energy_last_q;
-      logic [  STAT_W-1:0] accepted_count_q;
 
       assign power_sum_v0 = ef_mon_summary.power[line*ENERGY_W+:ENERGY_W];
       assign mean_v0      = STAT_W'(power_sum_v0 >> mean_shift_v0);
@@ -204,39 +249,26 @@ module cwk_vce_monitor
         end
       end
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          accepted_count_q <= '0;
-        end else if (valid_v1 && accepted_v1[line]) begin
-          accepted_count_q <= accepted_count_q + 1'b1;
-        end
-      end
-
-      assign power_est[line]                    = estimate_q;
-      assign mon_reg_stats[line].power_est      = estimate_q;
-      assign mon_reg_stats[line].energy_last    = energy_last_q;
-      assign mon_reg_stats[line].accepted_count = accepted_count_q;
+      assign power_est[line]                 = estimate_q;
+      assign mon_reg_stats[line].power_est   = estimate_q;
+      assign mon_reg_stats[line].energy_last = energy_last_q;
     end else begin : g_unused
-      assign power_est[line]                    = '0;
-      assign mon_reg_stats[line].power_est      = '0;
-      assign mon_reg_stats[line].energy_last    = '0;
-      assign mon_reg_stats[line].accepted_count = '0;
+      assign power_est[line]                 = '0;
+      assign mon_reg_stats[line].power_est   = '0;
+      assign mon_reg_stats[line].energy_last = '0;
     end
 
-    // Impulse gate and collapse detection are not built yet
-    assign mon_reg_stats[line].energy_avg     = '0;
-    assign mon_reg_stats[line].gated_count    = '0;
-    assign mon_reg_stats[line].collapse_count = '0;
+    assign mon_reg_stats[line].energy_avg     = gate_mon_energy_avg[line];
+    assign mon_reg_stats[line].gated_count    = gate_mon_gated_count[line];
+    assign mon_reg_stats[line].accepted_count = gate_mon_accepted_count[line];
+    assign mon_reg_stats[line].collapse_count = coll_mon_count[line];
   end
 
-  assign mon_lc_collapse = '0;
-
   // ==========================================================================
-  // Inputs for the impulse gate and collapse detection
+  // Settings used by other units
   // ==========================================================================
-  logic unused_inputs;
+  logic unused_cfg;
 
-  assign unused_inputs = ^{cfg, lc_mon_effective, lc_mon_joining, ing_mon_tone_count,
-                           canc_mon_res, ef_mon_summary};
+  assign unused_cfg = ^cfg;
 
 endmodule

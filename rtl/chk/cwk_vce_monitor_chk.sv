@@ -22,6 +22,8 @@ module cwk_vce_monitor_chk
   input logic                          mon_upd_valid,
   input verdict_t                      mon_upd_verdict,
   input logic                          mon_lc_counts_final,
+  input line_set_t                     mon_lc_collapse,
+  input logic                          coll_mon_sym_end,
   input logic          [  SHIFT_W-1:0] mean_shift_v0,
   input logic          [PENDING_W-1:0] pending_q
 );
@@ -54,8 +56,22 @@ module cwk_vce_monitor_chk
   // verilog_format: off
   a_end_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_sym_end |-> (pending_q != '0) || ing_mon_sym_start)
-  else $error("symbol-end record without a started symbol");
+    coll_mon_sym_end |-> (pending_q != '0))
+  else $error("symbol closed without a started symbol");
+  // verilog_format: on
+
+  // verilog_format: off
+  a_close_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coll_mon_sym_end |-> $past(res_sym_end, 2))
+  else $error("symbol closed without its end record two cycles before");
+  // verilog_format: on
+
+  // verilog_format: off
+  a_record_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_sym_end |-> ##2 coll_mon_sym_end)
+  else $error("end record did not close its symbol");
   // verilog_format: on
 
   // verilog_format: off
@@ -70,6 +86,42 @@ module cwk_vce_monitor_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_lc_counts_final == (pending_q == '0))
   else $error("counts_final disagrees with the pending count");
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Collapse pulses
+  // --------------------------------------------------------------------------
+  localparam line_set_t LinesBuilt = line_set_t'((1 << NUM_LINES) - 1);
+
+  line_set_t pulsed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulsed_q <= '0;
+    end else begin
+      pulsed_q <= coll_mon_sym_end ? '0 : (pulsed_q | mon_lc_collapse);
+    end
+  end
+
+  // verilog_format: off
+  a_collapse_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mon_lc_collapse != '0) |-> !mon_lc_counts_final)
+  else $error("collapse pulse after the counts were final");
+  // verilog_format: on
+
+  // verilog_format: off
+  a_collapse_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mon_lc_collapse & pulsed_q) == '0)
+  else $error("line collapsed twice in one symbol");
+  // verilog_format: on
+
+  // verilog_format: off
+  a_collapse_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mon_lc_collapse & ~LinesBuilt) == '0)
+  else $error("collapse of a line outside the build");
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -125,6 +177,8 @@ bind cwk_vce_monitor cwk_vce_monitor_chk #(
   .mon_upd_valid      (mon_upd_valid),
   .mon_upd_verdict    (mon_upd_verdict),
   .mon_lc_counts_final(mon_lc_counts_final),
+  .mon_lc_collapse    (mon_lc_collapse),
+  .coll_mon_sym_end   (coll_mon_sym_end),
   .mean_shift_v0      (mean_shift_v0),
   .pending_q          (pending_q)
 );

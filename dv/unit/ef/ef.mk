@@ -11,13 +11,17 @@ EF_RTL := \
   $(EF_ROOT)/rtl/cwk_vce_pkg.sv \
   $(EF_ROOT)/rtl/cwk_vce_ef_pilot.sv \
   $(EF_ROOT)/rtl/cwk_vce_error_former.sv \
+  $(EF_ROOT)/rtl/cwk_vce_mon_gate.sv \
+  $(EF_ROOT)/rtl/cwk_vce_mon_collapse.sv \
   $(EF_ROOT)/rtl/cwk_vce_monitor.sv \
   $(EF_ROOT)/rtl/chk/cwk_vce_error_former_chk.sv \
   $(EF_ROOT)/rtl/chk/cwk_vce_monitor_chk.sv
 
 EF_TB     := $(EF_ROOT)/dv/unit/ef/tb_ef.sv
+EF_CASES  := $(EF_ROOT)/dv/unit/ef/tb_ef_directed.svh
 EF_VLT    := $(EF_ROOT)/dv/unit/ef/lint.vlt
-EF_VFLAGS := --binary --timing --timescale 1ns/100ps --assert -Wall --x-initial unique --x-assign unique -j 2
+EF_VFLAGS := --binary --timing --timescale 1ns/100ps --assert -Wall --x-initial unique --x-assign unique -j 2 \
+             -I$(EF_ROOT)/dv/unit/ef
 
 .PHONY: ef-lint ef-test ef-format
 
@@ -41,7 +45,7 @@ EF_FORMAT_FLAGS := \
 # Formatting of the unit's own sources
 # ----------------------------------------------------------------------------
 ef-format:
-	verible-verilog-format $(EF_FORMAT_FLAGS) --inplace $(filter-out %_pkg.sv,$(EF_RTL)) $(EF_TB)
+	verible-verilog-format $(EF_FORMAT_FLAGS) --inplace $(filter-out %_pkg.sv,$(EF_RTL)) $(EF_TB) $(EF_CASES)
 
 # ----------------------------------------------------------------------------
 # Lint of both units in every line count
@@ -59,7 +63,8 @@ ef-lint:
 # ----------------------------------------------------------------------------
 # Testbench per line count, each seed from a random start state
 # ----------------------------------------------------------------------------
-$(EF_BUILD)/l%/tb_ef: $(EF_RTL) $(EF_TB) $(EF_VLT)
+$(EF_BUILD)/l%/tb_ef: $(EF_RTL) $(EF_TB) $(EF_CASES) $(EF_VLT)
+	@mkdir -p $(EF_BUILD)
 	verilator $(EF_VFLAGS) +define+CWK_VCE_NUM_LINES=$* $(EF_VLT) $(EF_RTL) $(EF_TB) \
 	  --top-module tb_ef -Mdir $(EF_BUILD)/l$* -o tb_ef > $(EF_BUILD)/l$*.build.log
 

@@ -10,3 +10,8 @@ lint_off -rule WIDTHEXPAND -file "*tb_ef.sv"
 lint_off -rule WIDTHTRUNC -file "*tb_ef.sv"
 // The reference model updates its state with blocking writes in the clock process
 lint_off -rule BLKSEQ -file "*tb_ef.sv"
+// Line numbers are ints, and only their low bits index the line sets
+lint_off -rule UNUSEDSIGNAL -file "*tb_ef_directed.svh"
+// The directed cases share the testbench's mixed int and longint arithmetic
+lint_off -rule WIDTHEXPAND -file "*tb_ef_directed.svh"
+lint_off -rule WIDTHTRUNC -file "*tb_ef_directed.svh"

@@ -14,6 +14,8 @@ module tb_ef;
   localparam int SUMMARY_LIMIT = 8;
   localparam int VERDICT_LIMIT = 12;
   localparam int QUIET_CYCLES  = 12;
+  localparam int RELEASE_LAT   = 2;
+  localparam int COLLAPSE_LAT  = 2;
   // verilog_format: on
 
   typedef enum int {
@@ -173,6 +175,20 @@ module tb_ef;
     return n;
   endfunction
 
+  // L(E) = 4l + f, l the leading-one position and f the two bits below it
+  function automatic int log_quarter(input longint value);
+    int lead;
+    int below_two;
+    if (value <= 0) return 0;
+    lead = 0;
+    for (int b = 0; b < 63; b++) begin
+      if (((value >> b) & 1) != 0) lead = b;
+    end
+    if (lead >= 2) below_two = int'((value >> (lead - 2)) & 3);
+    else below_two = 0;
+    return 4 * lead + below_two;
+  endfunction
+
   typedef struct {
     longint                at;
     logic [TAP_ADDR_W-1:0] addr;
@@ -212,17 +228,62 @@ module tb_ef;
   longint        m_accepted_count[MAX_LINES];
   int            m_pending;
   longint        m_last_end;
+  longint        release_q[$];
+
+  // impulse gate state
+  longint        m_average[MAX_LINES];
+  longint        m_seed_low[MAX_LINES];
+  bit            m_seeded[MAX_LINES];
+  int            m_seeds[MAX_LINES];
+  int            m_run[MAX_LINES];
+  longint        m_gated_count[MAX_LINES];
+  line_set_t     m_prev_effective;
+  line_set_t     m_prev_joining;
+
+  // collapse state
+  int            m_sym_tones;
+  int            m_below[MAX_LINES];
+  bit            m_pulsed[MAX_LINES];
+  longint        m_collapse_last[MAX_LINES];
+  line_set_t     pulse_exp[longint];
+
+  // directed cases
+  typedef enum int {
+    DIR_NONE        = 0,
+    DIR_SEED        = 1,
+    DIR_IMPULSE     = 2,
+    DIR_RISE        = 3,
+    DIR_WIDE_MARGIN = 4
+  } dir_check_e;
+
+  dir_check_e dir_check;
+  line_set_t  dir_effective;
+  line_set_t  dir_joining;
+  line_set_t  dir_pulses;
+  bit         dir_impulse      [MAX_LINES];
+  int         dir_amplitude    [MAX_LINES];
+  int         dir_silent_from  [MAX_LINES];
+  int         dir_silent_re    [MAX_LINES];
+  int         dir_silent_im    [MAX_LINES];
+  int         dir_rise_gated   [MAX_LINES];
+  int         dir_rise_accepted[MAX_LINES];
+  longint     dir_floor_energy;
 
   // counts for the log
-  int            n_writes;
-  int            n_summaries;
-  int            n_verdicts;
-  int            n_overruns;
-  int            n_malformed;
-  int            n_aborts;
-  int            n_resets;
-  int            n_clipped;
-  int            n_stat_checks;
+  int         n_writes;
+  int         n_summaries;
+  int         n_verdicts;
+  int         n_overruns;
+  int         n_malformed;
+  int         n_aborts;
+  int         n_resets;
+  int         n_clipped;
+  int         n_stat_checks;
+  int         n_restarts;
+  int         n_seeded;
+  int         n_gated;
+  int         n_rebaselines;
+  int         n_collapses;
 
   function automatic void model_reset();
     m_in_symbol = 0;
@@ -231,6 +292,7 @@ module tb_ef;
     m_walsh     = 0;
     m_tones     = 0;
     m_pending   = 0;
+    m_sym_tones = 0;
     for (int line = 0; line < MAX_LINES; line++) begin
       m_energy[line]         = 0;
       m_power[line]          = 0;
@@ -238,7 +300,20 @@ module tb_ef;
       m_seen[line]           = 0;
       m_energy_last[line]    = 0;
       m_accepted_count[line] = 0;
+      m_average[line]        = 0;
+      m_seed_low[line]       = 0;
+      m_seeded[line]         = 0;
+      m_seeds[line]          = 0;
+      m_run[line]            = 0;
+      m_gated_count[line]    = 0;
+      m_below[line]          = 0;
+      m_pulsed[line]         = 0;
+      m_collapse_last[line]  = 0;
     end
+    m_prev_effective = '0;
+    m_prev_joining   = '0;
+    release_q.delete();
+    pulse_exp.delete();
     write_q.delete();
     summary_q.delete();
     verdict_q.delete();
@@ -246,13 +321,32 @@ module tb_ef;
   endfunction
 
   function automatic void model_summary(input sync_summary_t s, input bit batch);
-    bit       well_formed;
-    int       n;
-    longint   mean;
-    verdict_t v;
+    bit        well_formed;
+    int        n;
+    longint    mean;
+    verdict_t  v;
+    line_set_t built;
     well_formed = !s.malformed;
     n           = ceil_log2(int'(s.tone_count));
     v           = '0;
+    built       = line_set_t'((1 << NUM_LINES) - 1);
+
+    // every average restarts when the sets differ from the last well-formed sync symbol
+    if (well_formed) begin
+      if ((s.effective & built) != m_prev_effective || (s.joining & built) != m_prev_joining) begin
+        n_restarts++;
+        for (int line = 0; line < MAX_LINES; line++) begin
+          m_average[line]  = 0;
+          m_seed_low[line] = 0;
+          m_seeded[line]   = 0;
+          m_seeds[line]    = 0;
+          m_run[line]      = 0;
+        end
+      end
+      m_prev_effective = s.effective & built;
+      m_prev_joining   = s.joining & built;
+    end
+
     for (int line = 0; line < NUM_LINES; line++) begin
       bit member;
       member = s.effective[line] || s.joining[line];
@@ -269,8 +363,36 @@ module tb_ef;
         end
       end
       if (well_formed && !s.overrun && member) begin
-        v.accepted[line] = 1'b1;
-        m_accepted_count[line]++;
+        longint energy;
+        bit     over;
+        energy = longint'(s.energy[line*ENERGY_W+:ENERGY_W]);
+        over   = log_quarter(energy) > log_quarter(m_average[line]) + int'(cfg.gate_margin);
+        directed_row(line, energy, m_seeded[line], over);
+        if (!m_seeded[line]) begin
+          // seeding: the lowest of three energies
+          if (m_seeds[line] == 0 || energy < m_seed_low[line]) m_seed_low[line] = energy;
+          m_seeds[line]++;
+          if (m_seeds[line] == 3) begin
+            m_average[line] = m_seed_low[line];
+            m_seeded[line]  = 1;
+            n_seeded++;
+            directed_seeded(line, m_average[line]);
+          end
+        end else if (over) begin
+          m_gated_count[line]++;
+          n_gated++;
+          m_run[line]++;
+          if (m_run[line] >= int'(cfg.gate_persist)) begin
+            m_average[line] = energy;
+            m_run[line]     = 0;
+            n_rebaselines++;
+          end
+        end else begin
+          v.accepted[line] = 1'b1;
+          m_accepted_count[line]++;
+          m_average[line] = m_average[line] + floor_div8(energy - m_average[line]);
+          m_run[line]     = 0;
+        end
       end
     end
     if (well_formed && !s.overrun) begin
@@ -298,6 +420,8 @@ module tb_ef;
       for (int line = 0; line < MAX_LINES; line++) begin
         m_energy[line] = 0;
         m_power[line]  = 0;
+        m_below[line]  = 0;
+        m_pulsed[line] = 0;
       end
       if (m_overrun) begin
         overrun_q.push_back(cycle + 1);
@@ -353,11 +477,39 @@ module tb_ef;
       if (r.last) m_tones++;
     end
 
+    // tones under the collapse threshold, joining lines on sync symbols only
+    if (r.has_beat) begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        int     line;
+        longint yr;
+        longint yi;
+        bit     counted;
+        line = int'(r.group) * NUM_LANES + k;
+        if (line < NUM_LINES) begin
+          yr      = longint'(r.y[k].re);
+          yi      = longint'(r.y[k].im);
+          counted = lc_effective[line] || (r.sync && lc_joining[line]);
+          if (counted && yr * yr + yi * yi < longint'(cfg.collapse_thresh)) begin
+            m_below[line]++;
+            if (!m_pulsed[line] && 4 * m_below[line] >= m_sym_tones) begin
+              m_pulsed[line] = 1;
+              n_collapses++;
+              if (!pulse_exp.exists(cycle + COLLAPSE_LAT)) pulse_exp[cycle+COLLAPSE_LAT] = '0;
+              pulse_exp[cycle+COLLAPSE_LAT][line] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
     if (r.aborted) n_aborts++;
 
     if (r.sym_end) begin
-      m_pending--;
+      release_q.push_back(cycle + RELEASE_LAT);
       m_last_end = cycle;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        m_collapse_last[line] = m_below[line];
+      end
       if (m_sync) begin
         sync_summary_t s;
         s            = '0;
@@ -398,7 +550,10 @@ module tb_ef;
       want = '0;
       if (line < NUM_LINES) begin
         want.energy_last    = STAT_W'(m_energy_last[line]);
+        want.energy_avg     = STAT_W'(m_average[line] >>> 16);
+        want.gated_count    = STAT_W'(m_gated_count[line]);
         want.accepted_count = STAT_W'(m_accepted_count[line]);
+        want.collapse_count = STAT_W'(m_collapse_last[line]);
         want.power_est      = STAT_W'(m_estimate[line]);
       end
       if (seen !== want) begin
@@ -413,7 +568,7 @@ module tb_ef;
 
     if (!rst_n) begin
       if (ef_store_wr_en !== 1'b0 || ef_mon_valid !== 1'b0 || mon_upd_valid !== 1'b0 ||
-          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1) begin
+          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1 || mon_lc_collapse !== '0) begin
         fail("outputs not at reset values during reset");
       end
       model_reset();
@@ -493,13 +648,32 @@ module tb_ef;
       if (mon_lc_counts_final !== (m_pending == 0)) begin
         fail($sformatf("counts_final %b with %0d symbols open", mon_lc_counts_final, m_pending));
       end
-      if (mon_lc_collapse !== '0) fail("collapse set before collapse detection exists");
+      // collapse pulses, each in its cycle and all before the release
+      begin
+        line_set_t want_pulse;
+        want_pulse = pulse_exp.exists(cycle) ? pulse_exp[cycle] : '0;
+        if (mon_lc_collapse !== want_pulse) begin
+          fail($sformatf("collapse %h, expected %h", mon_lc_collapse, want_pulse));
+        end
+        pulse_exp.delete(cycle);
+        if (mon_lc_counts_final === 1'b1 && pulse_exp.num() != 0) begin
+          fail("counts final with a collapse still to come");
+        end
+        dir_pulses |= mon_lc_collapse;
+      end
 
       // statistics once the pipelines are quiet
       if (cycle - m_last_end == QUIET_CYCLES) check_stats();
 
       // inputs of this cycle
-      if (sym_start) m_pending++;
+      while (release_q.size() > 0 && release_q[0] <= cycle) begin
+        void'(release_q.pop_front());
+        m_pending--;
+      end
+      if (sym_start) begin
+        m_pending++;
+        m_sym_tones = int'(sym_tone_count);
+      end
       if (res_valid) model_record(res);
     end
   end
@@ -550,12 +724,32 @@ module tb_ef;
     endcase
   endfunction
 
+  function automatic logic [31:0] pick_thresh();
+    int pick;
+    pick = below(6);
+    case (pick)
+      0:       return 32'd0;
+      1:       return 32'd1;
+      2:       return 32'hFFFF_FFFF;
+      3:       return 32'(between(0, 32'h7FFF_FFFF));
+      default: return 32'h0001_0000;
+    endcase
+  endfunction
+
   function automatic void new_config();
-    cfg.sync_log2   = 4'(between(4, 12));
-    cfg.pilot_shift = 4'(between(0, 14));
-    cfg.pilot_seed  = chance(20) ? 23'h7F_FFFF : 23'(between(1, 23'h7F_FFFF));
-    cfg.clip_track  = pick_clip();
-    cfg.clip_join   = pick_clip();
+    cfg.sync_log2       = 4'(between(4, 12));
+    cfg.pilot_shift     = 4'(between(0, 14));
+    cfg.pilot_seed      = chance(20) ? 23'h7F_FFFF : 23'(between(1, 23'h7F_FFFF));
+    cfg.clip_track      = pick_clip();
+    cfg.clip_join       = pick_clip();
+    cfg.collapse_thresh = pick_thresh();
+  endfunction
+
+  // The gate settings are read when a verdict is formed, so they change
+  // only while no sync symbol is on its way to a verdict
+  function automatic void new_gate_config();
+    cfg.gate_margin  = chance(50) ? 8'd16 : 8'(between(0, 255));
+    cfg.gate_persist = chance(50) ? 4'd4 : 4'(between(1, 15));
   endfunction
 
   function automatic line_set_t random_set();
@@ -631,10 +825,18 @@ module tb_ef;
         @(negedge clk);
         if (chance(30)) pass_active = chance(50);
       end
+      if (chance(10)) begin
+        idle(QUIET_CYCLES);
+        new_gate_config();
+      end
     end
     if (chance(50)) new_config();
-    lc_effective   = random_set();
-    lc_joining     = random_set() & ~lc_effective;
+    if (chance(40)) begin
+      lc_effective = random_set();
+      lc_joining   = random_set() & ~lc_effective;
+    end else if (chance(10)) begin
+      lc_joining = random_set() & ~lc_effective;
+    end
     lc_batch       = chance(30);
     pass_active    = is_sync && chance(25);
     sym_start      = 1'b1;
@@ -724,6 +926,8 @@ module tb_ef;
     repeat (n) @(negedge clk);
   endtask
 
+  `include "tb_ef_directed.svh"
+
   initial begin
     int seed;
     int symbols;
@@ -734,18 +938,22 @@ module tb_ef;
     rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(unsigned'(seed));
     void'(next_random());
 
-    errors           = 0;
-    cycle            = 0;
-    m_last_end       = -1000;
-    symbols_to_reset = between(symbols / 4, symbols / 2);
-    cfg              = '0;
-    cfg.pilot_seed   = 23'h7F_FFFF;
-    cfg.pilot_shift  = 4'd12;
-    cfg.sync_log2    = 4'd8;
-    cfg.clip_track   = 15'h0400;
-    cfg.clip_join    = 15'h3FFF;
-    cfg.tone_count   = TONE_CNT_W'(MAX_TONES);
-    q_tab_seed       = '0;
+    errors              = 0;
+    cycle               = 0;
+    m_last_end          = -1000;
+    symbols_to_reset    = between(symbols / 4, symbols / 2);
+    cfg                 = '0;
+    cfg.pilot_seed      = 23'h7F_FFFF;
+    cfg.pilot_shift     = 4'd12;
+    cfg.sync_log2       = 4'd8;
+    cfg.clip_track      = 15'h0400;
+    cfg.clip_join       = 15'h3FFF;
+    cfg.tone_count      = TONE_CNT_W'(MAX_TONES);
+    cfg.gate_margin     = 8'd16;
+    cfg.gate_persist    = 4'd4;
+    cfg.collapse_thresh = 32'h0001_0000;
+    dir_check           = DIR_NONE;
+    q_tab_seed          = '0;
     build_pilots(cfg.pilot_seed);
     lc_effective   = '0;
     lc_joining     = '0;
@@ -779,6 +987,10 @@ module tb_ef;
       symbols_to_reset--;
     end
 
+    // directed cases of the impulse gate and collapse detection
+    directed_gate();
+    directed_collapse();
+
     idle(40);
     if (write_q.size() != 0 || summary_q.size() != 0 || verdict_q.size() != 0 ||
         overrun_q.size() != 0) begin
@@ -791,7 +1003,12 @@ module tb_ef;
              n_writes, n_clipped, n_summaries, n_verdicts, n_overruns);
     $display("tb_ef: malformed %0d aborted tones %0d resets %0d statistics checks %0d",
              n_malformed, n_aborts, n_resets, n_stat_checks);
-    if (errors != 0 || n_writes == 0 || n_summaries == 0 || n_verdicts == 0 || n_overruns == 0) begin
+    $display("tb_ef: restarts %0d seeded %0d gated %0d rebaselined %0d collapses %0d", n_restarts,
+             n_seeded, n_gated, n_rebaselines, n_collapses);
+    directed_report();
+    if (errors != 0 || n_writes == 0 || n_summaries == 0 || n_verdicts == 0 || n_overruns == 0 ||
+        n_restarts == 0 || n_seeded == 0 || n_gated == 0 || n_rebaselines == 0 ||
+        n_collapses == 0) begin
       $fatal(1, "tb_ef: FAIL with %0d errors", errors);
     end
     $display("tb_ef: PASS");
