@@ -333,8 +333,9 @@ is not a command and raises no event.
    ======  =======  =========================  ======================================
 
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
-batch runs. The joining estimator is not yet built, so this release refuses
-every JOIN with CMD_ERROR.
+batch runs. Join batches and row clears are specified in Section 7.4 and the
+joining estimator in Section 8.7. Neither is built yet, so this release
+refuses every JOIN with CMD_ERROR.
 
 7.3 Leaving in Disorder
 -----------------------
@@ -346,6 +347,27 @@ until the next symbol boundary. No symbol boundary falls in the cycle of the
 finding. A finding for a line that is not ACTIVE changes nothing. An operation
 pending for the line still acts at the boundary, so a pending LEAVE leaves it
 FROZEN and a pending MASK sets its mask bit.
+
+7.4 Join Batches and Row Clears
+-------------------------------
+
+JOIN takes its lines to JOINING at the boundary, and they form the join
+batch, which runs from that boundary until the batch becomes ACTIVE. The
+batch collects its estimates on the sync symbols that follow (Section 8.7).
+When the update pass that completes the batch ends, every JOINING line
+becomes ACTIVE at the next symbol boundary and JOIN_DONE is raised.
+
+A JOINING line that receives LEAVE, or that the monitor finds collapsed, goes
+to IDLE and leaves the batch. Its row and column are then cleared: the line
+enters the clear set, and the next update pass writes zero to every entry
+(i, j) whose i or j is in the clear set, then empties it. A sync symbol that
+ends while the clear set is not empty starts a pass even when it has no
+accepted row or is malformed, and such a pass moves nothing else. REJOIN and
+JOIN of a line in the clear set are refused with CMD_ERROR.
+
+Without the joining estimator (CWK_VCE_JOIN_EN = 0), JOIN puts its lines in
+the clear set at the boundary, and each becomes ACTIVE at the first boundary
+after the pass that cleared it, so tracking starts from zero.
 
 8 Coefficient Updates
 =====================
@@ -544,6 +566,41 @@ The G tap words of a tone are written during the tone's commit, so a tone
 reads its taps and its coefficients from the same epoch. FEQ_MU_SHIFT is
 sampled when the pass starts. Without FEQ tracking the taps change only
 through the host RAM window.
+
+8.7 Joining Estimator
+---------------------
+
+With the joining estimator built in (CWK_VCE_JOIN_EN), the update pass sums,
+for every entry that involves a joining line, the correlation of one whole
+Walsh period in the entry's own coefficient RAM slot. The canceller does not
+apply these slots, because a joining line is not effective.
+
+Every row i keeps a 16-bit record of the Walsh indices it has contributed.
+All records are cleared when a batch starts. On a sync symbol with index k,
+row i contributes when it is accepted, i is effective or joining, and bit k of
+its record is clear. For tone t with group scale s, each entry (i, j) with
+i != j and i or j in the joining set J of the sync symbol is then updated as
+
+.. code-block:: text
+
+   S    = 0 if the record of row i is empty, else the slot's value
+   S'   = S + w_j(k) r_i                   per part, modulo 2^16
+   n    = 10 + s - PILOT_SHIFT
+   C    = sat(-S' x 2^n, 16)               n >= 0
+   C    = sat(round(-S', -n), 16)          n < 0
+
+where S and S' are read as 16-bit two's complement parts. When the
+contribution completes the row's record (all 16 bits set), the slot is
+written with C, the estimate. Otherwise it is written with S'. Entries of a
+row that does not contribute are written back unchanged. After the pass the
+records of the contributing rows take bit k.
+
+The pass completes the batch when, after its record update, every row in the
+sync symbol's effective and joining sets has a complete record. In that pass,
+the joining entries of every other row whose record is neither empty nor
+complete are written as zero, so a line that left the batch returns with no
+partial sums. Entries between two effective lines take the tracking step of
+Section 8.4 with BATCH_SHIFT while a batch runs.
 
 9 Registers
 ===========
