@@ -434,15 +434,16 @@ joining. A qualifying row is accepted when its line is seeded and the impulse
 gate does not refuse it. ACCEPTED_COUNT counts a line's accepted rows and
 GATED_COUNT the rows that the gate refused.
 
-The gate compares the error energy E_i of Section 8.2 with a 48-bit leaky
-average A_i in a log2 domain with quarter steps. For E > 0 whose highest set
-bit is bit l, L(E) = 4l + f, where f is the two-bit value of bits l-1 and l-2
-of E for l >= 2 and 0 for l < 2. L(0) = 0. A row of a seeded line is gated
-when
+The gate works in a log2 domain with quarter steps. For E > 0 whose highest
+set bit is bit l, L(E) = 4l + f, where f is the two-bit value of bits l-1 and
+l-2 of E for l >= 2 and 0 for l < 2. L(0) = 0. Each line keeps its leaky
+average A_i of accepted energies in this domain, as an 11-bit value in units
+of 1/32 of a log2 step (eight units per quarter step). A row of a seeded line
+is gated when
 
 .. code-block:: text
 
-   L(E_i) > L(A_i) + MARGIN
+   8 L(E_i) > A_i + 8 MARGIN
 
 MARGIN is GATE[7:0], 16 by default, which is 12 dB. PERSIST is GATE[11:8], 4
 by default. Each qualifying row updates its line as shown in the table below,
@@ -452,16 +453,21 @@ changes nothing.
 
 .. table:: Gate update of a qualifying row
 
-   ========  ========================  ========  =====================================  ======
-   Line      Condition                 Row       Update                                 New r
-   ========  ========================  ========  =====================================  ======
-   Unseeded  First row since restart   Seeding   S_i = E_i                              0
-   Unseeded  Second row                Seeding   S_i = min(S_i, E_i)                    0
-   Unseeded  Third row                 Seeding   A_i = min(S_i, E_i), line seeded       0
-   Seeded    Not gated                 Accepted  A_i = A_i + floor((E_i - A_i) / 8)     0
-   Seeded    Gated, r + 1 < PERSIST    Gated     none                                   r + 1
-   Seeded    Gated, r + 1 = PERSIST    Gated     A_i = E_i                              0
-   ========  ========================  ========  =====================================  ======
+   ========  ========================  ========  ==========================================  ======
+   Line      Condition                 Row       Update                                      New r
+   ========  ========================  ========  ==========================================  ======
+   Unseeded  First row since restart   Seeding   S_i = E_i                                   0
+   Unseeded  Second row                Seeding   S_i = min(S_i, E_i)                         0
+   Unseeded  Third row                 Seeding   A_i = 8 L(min(S_i, E_i)), line seeded       0
+   Seeded    Not gated                 Accepted  A_i = A_i + floor((8 L(E_i) - A_i) / 8)     0
+   Seeded    Gated, r + 1 < PERSIST    Gated     none                                        r + 1
+   Seeded    Gated, r + 1 = PERSIST    Gated     A_i = 8 L(E_i)                              0
+   ========  ========================  ========  ==========================================  ======
+
+The average is kept in the log domain because a linear average is lifted by
+about 11 dB by one impulse accepted while the error floor still falls, after
+which 20 dB impulses pass the 12 dB margin. In the log domain an accepted
+impulse moves the average by at most an eighth of its excess.
 
 The first average of a line is thus the lowest energy of three sync symbols,
 and an impulse in one of them is not taken as the floor. A lasting rise of the error floor is gated PERSIST times and then
@@ -743,7 +749,7 @@ line are unmapped, and the statistics of lines at or above NUM_LINES read 0.
    Offset  Name             Value
    ======  ===============  ==================================================
    0x00    ENERGY_LAST      Error energy E_i of the last sync symbol, bits [47:16], saturating
-   0x04    ENERGY_AVG       Gate average A_i, bits [47:16]
+   0x04    ENERGY_AVG       Gate average A_i in 1/32 log2 steps, bits [10:0]
    0x08    GATED_COUNT      Rows refused by the impulse gate
    0x0C    ACCEPTED_COUNT   Accepted rows
    0x10    COLLAPSE_COUNT   Tones under the collapse threshold in the last symbol
