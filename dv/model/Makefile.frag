@@ -8,22 +8,20 @@ MODEL_CC       ?= cc
 MODEL_CFLAGS   ?= -O2 -std=c11 -Wall -Wextra
 SVDPI_INCLUDE  ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
-MODEL_SOURCES  := $(MODEL_DIR)/cwk_vce_model.c \
-                  $(MODEL_DIR)/cwk_vce_model_stream.c \
-                  $(MODEL_DIR)/cwk_vce_model_update.c \
-                  $(MODEL_DIR)/cwk_vce_model_regs.c \
-                  $(MODEL_DIR)/cwk_vce_model_dpi.c
+MODEL_SOURCES  := $(wildcard $(MODEL_DIR)/cwk_vce_model*.c)
 MODEL_HEADERS  := $(MODEL_DIR)/cwk_vce_model.h \
                   $(MODEL_DIR)/cwk_vce_model_int.h \
                   sw/cwk_vce_regs.h
 
 .PHONY: model-selftest
 
+SELFTEST_SOURCES := $(wildcard $(MODEL_DIR)/model_selftest*.c)
+
 $(MODEL_BUILD)/model_selftest: $(MODEL_SOURCES) $(MODEL_HEADERS) \
-                               $(MODEL_DIR)/model_selftest.c
+                               $(SELFTEST_SOURCES) $(MODEL_DIR)/model_selftest.h
 	mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(SVDPI_INCLUDE) -I$(MODEL_DIR) \
-	  -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/model_selftest.c
+	  -o $@ $(MODEL_SOURCES) $(SELFTEST_SOURCES) -lm
 
 model-selftest: $(MODEL_BUILD)/model_selftest
 	$(MODEL_BUILD)/model_selftest

@@ -415,6 +415,13 @@ void cwk_core_reset(void) {
   memset(cwk_m.accepted_count, 0, sizeof cwk_m.accepted_count);
   memset(cwk_m.power_est, 0, sizeof cwk_m.power_est);
   memset(cwk_m.power_valid, 0, sizeof cwk_m.power_valid);
+  memset(cwk_m.gated_count, 0, sizeof cwk_m.gated_count);
+  memset(cwk_m.collapse_count, 0, sizeof cwk_m.collapse_count);
+  cwk_gate_reset();
+  cwk_m.gate_prev_valid = 0;
+  cwk_m.gate_prev_effective = 0;
+  cwk_m.gate_prev_joining = 0;
+  cwk_m.collapse_pending = 0;
 
   /* lines */
   for (line = 0; line < CWK_LINES; line++) {

@@ -155,6 +155,95 @@ int         cwk_model_lane_cycles(void);
 int         cwk_model_error_count(void);
 const char *cwk_model_last_error(void);
 
+/* ----------------------------------------------------------------------------
+ * Channel generator
+ * ----------------------------------------------------------------------------
+ * A synthetic channel in double precision. Each line has a direct path whose
+ * loss rises over the band, and every other line couples into it at a level
+ * between fext_db_min and fext_db_max relative to its own direct signal,
+ * with random phase, both smooth over tones. Data symbols carry 4-QAM (or
+ * QAM-16) with parts up to signal_amplitude. Sync symbols carry the pilots
+ * A w_j(k) q(t) of the settings given to cwk_chan_set_pilot (or taken from
+ * the model by cwk_chan_dbl_config_from_model). Noise is complex Gaussian at
+ * noise_db relative to 2 x signal_amplitude^2, measured after the FEQ.
+ * Samples, noise and impulses are pure functions of the seed, the 16-bit
+ * symbol index, the tone and the line, so a beat can be fetched again.
+ *
+ * cwk_chan_beat returns the number of parts clamped to 16 bits.
+ * cwk_chan_tap is the FEQ tap that gives unit gain on a line once the
+ * crosstalk is cancelled, (H^-1)_ii, which is the inverse of the direct gain
+ * to within the square of the couplings, in the tap format.
+ * cwk_chan_ideal_coef is the coefficient word, at the given group scale,
+ * that cancels the crosstalk exactly in the domain of the quantized taps
+ * (zero forcing of diag(F) H, normalized to a unit diagonal).
+ *
+ * Impulses hit a sync symbol on a line of line_mask with probability
+ * fraction, as Gaussian noise on every tone at level_db relative to
+ * 2 x signal_amplitude^2 after the FEQ, the reference of
+ * cwk_chan_dbl_energy_db. An impulse 20 dB above the error floor is thus
+ * cwk_chan_dbl_energy_db of a converged clean run plus 20.
+ * cwk_chan_set_silent stops lines sending (a line that leaves in disorder). */
+
+void   cwk_chan_init(int seed, int num_lines, int tones, double fext_db_min,
+                     double fext_db_max, double noise_db,
+                     double signal_amplitude);
+void   cwk_chan_set_pilot(int pilot_seed, int pilot_shift, int sync_log2);
+void   cwk_chan_set_qam(int bits_per_symbol);
+void   cwk_chan_set_silent(int line_mask);
+void   cwk_chan_set_impulse(int line_mask, double fraction, double level_db);
+int    cwk_chan_impulse_hit(int symbol, int line);
+int    cwk_chan_tap(int line, int tone);
+int    cwk_chan_beat(int symbol, int tone, int group, int sync, int k,
+                     svBitVecVal *data);
+int    cwk_chan_ideal_coef(int i, int j, int tone, int scale);
+
+/* ----------------------------------------------------------------------------
+ * Residual measure
+ * ----------------------------------------------------------------------------
+ * Sources: the design's image (loaded word by word from the testbench RAM,
+ * or from the model's newest image), the double-precision run, and the
+ * ideal coefficients quantized at the group scales. The residual of
+ * (line, tone) is the crosstalk of every sending line through
+ * (I + C) diag(F) H, plus the rounding noise of x, z and y for the
+ * quantized sources, over the direct signal, in dB. Only pairs of lines in
+ * the effective set are applied, and only effective, sending lines are
+ * measured. Group scales come from cwk_chan_set_scale, or from the model's
+ * registers by cwk_chan_load_model_image and cwk_chan_dbl_config_from_model. */
+
+#define CWK_CHAN_DESIGN 0
+#define CWK_CHAN_DOUBLE 1
+#define CWK_CHAN_IDEAL  2
+
+void   cwk_chan_set_effective(int line_mask);
+void   cwk_chan_set_scale(int group, int scale);
+void   cwk_chan_load_coef_word(int tone, int word, const svBitVecVal *data);
+int    cwk_chan_load_model_image(void);
+double cwk_chan_residual_db(int source, int line, int tone);
+double cwk_chan_fraction_below(int source, double limit_db);
+double cwk_chan_mean_residual_db(int source);
+double cwk_chan_line_residual_db(int source, int line);
+
+/* ----------------------------------------------------------------------------
+ * Double-precision sign-LMS run
+ * ----------------------------------------------------------------------------
+ * The update of the coefficient updates section in floating point: exact
+ * FEQ, no rounding, the same clips, leakage, step shifts, batch shift,
+ * saturation limits, power estimate and impulse gate, and the join sums of
+ * a batch written when a row's Walsh record completes. The testbench calls
+ * cwk_chan_dbl_sync once for every well-formed sync symbol it sends, with
+ * the effective and joining sets of that symbol, and overrun set when the
+ * symbol overran. It returns the accepted rows. cwk_chan_dbl_reset starts
+ * from zero, from the ideal coefficients (exact taps) or from the design's
+ * loaded image. cwk_chan_dbl_energy_db is the last error energy of a line
+ * per tone over 2 x signal_amplitude^2. */
+
+void   cwk_chan_dbl_config_from_model(void);
+void   cwk_chan_dbl_reset(int start);
+int    cwk_chan_dbl_sync(int symbol, int effective, int joining, int overrun);
+int    cwk_chan_dbl_coef(int i, int j, int tone, int scale);
+double cwk_chan_dbl_power(int line);
+double cwk_chan_dbl_energy_db(int line);
+
 #ifdef __cplusplus
 }
 #endif

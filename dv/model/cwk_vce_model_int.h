@@ -67,7 +67,6 @@ typedef struct {
   int      batch;
   int      walsh;
   int      epoch;            /* unbounded epoch at the boundary */
-  int      pass_predicted;
   /* pilot and clip settings at the boundary */
   uint32_t pilot_seed;
   int      pilot_shift;
@@ -85,6 +84,14 @@ typedef struct {
   /* sums of the error former */
   uint64_t energy[CWK_LINES];
   uint64_t power[CWK_LINES];
+  int      formed_at_push;   /* error former ran as the tones were pushed */
+  uint16_t accepted;
+  /* collapse counts: under every legal tag, then under the tags seen */
+  uint32_t collapse_thresh;
+  uint16_t collapse_counted;
+  uint16_t collapse_found;
+  int      collapse_low[CWK_LINES];
+  int      collapse_seen[CWK_LINES];
 } cwk_sym_t;
 
 typedef struct {
@@ -149,6 +156,21 @@ typedef struct {
   uint32_t accepted_count[CWK_LINES];
   uint32_t power_est[CWK_LINES];
   int      power_valid[CWK_LINES];
+  uint32_t gated_count[CWK_LINES];
+  uint32_t collapse_count[CWK_LINES];
+
+  /* impulse gate */
+  uint64_t gate_avg[CWK_LINES];
+  uint64_t gate_seed_min[CWK_LINES];
+  int      gate_seed_count[CWK_LINES];
+  int      gate_seeded[CWK_LINES];
+  int      gate_run[CWK_LINES];
+  int      gate_prev_valid;
+  uint16_t gate_prev_effective;
+  uint16_t gate_prev_joining;
+
+  /* lines found collapsed whose symbol has not yet left */
+  uint16_t collapse_pending;
 
   /* lines */
   int      line_state[CWK_LINES];
@@ -263,7 +285,12 @@ uint32_t     cwk_tone_scale(int tone);
 /* Error former, monitor and update pass */
 void cwk_sync_tone(cwk_sym_t *sym, int tone, int group,
                    const int32_t *y_re, const int32_t *y_im);
+void cwk_symbol_pushed(cwk_sym_t *sym);
 void cwk_symbol_end(cwk_sym_t *sym);
+int  cwk_gate_log(uint64_t energy);
+void cwk_gate_reset(void);
+int  cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
+                     int32_t *y_im, uint32_t *data);
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted);
 void cwk_lfsr_pilot(uint32_t *state, int *q_re, int *q_im);
 

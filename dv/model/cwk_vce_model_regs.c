@@ -358,6 +358,9 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
       if (cwk_queue_has_cancelled()) {
         unsure |= CWK_VCE_EVENT_OUTPUT_SAT;
       }
+      if (cwk_m.collapse_pending) {
+        unsure |= CWK_VCE_EVENT_LEAVE_DISORDER;
+      }
       cwk_m.event_sticky_unsure =
           (cwk_m.event_sticky_unsure & ~clear) | (clear & unsure);
       cwk_m.event_status &= ~clear;
@@ -489,6 +492,10 @@ void cwk_core_apb_write_outcome(int pslverr_seen) {
 static uint32_t cwk_event_unsure(void) {
   uint32_t unsure = cwk_m.event_sticky_unsure;
 
+  if (cwk_m.collapse_pending) {
+    unsure |= CWK_VCE_EVENT_LEAVE_DISORDER;
+  }
+
   if (cwk_m.pass_pending) {
     unsure |= CWK_VCE_EVENT_EPOCH;
   }
@@ -511,9 +518,18 @@ static uint32_t cwk_line_stat(int line, uint32_t offset, uint32_t *mask) {
     case CWK_VCE_STATS_ENERGY_LAST:
       *mask = unsure ? 0 : 0xFFFFFFFFu;
       return cwk_m.energy_last[line];
+    case CWK_VCE_STATS_ENERGY_AVG:
+      *mask = unsure ? 0 : 0xFFFFFFFFu;
+      return (uint32_t)(cwk_m.gate_avg[line] >> 16);
+    case CWK_VCE_STATS_GATED_COUNT:
+      *mask = unsure ? 0 : 0xFFFFFFFFu;
+      return cwk_m.gated_count[line];
     case CWK_VCE_STATS_ACCEPTED_COUNT:
       *mask = unsure ? 0 : 0xFFFFFFFFu;
       return cwk_m.accepted_count[line];
+    case CWK_VCE_STATS_COLLAPSE_COUNT:
+      *mask = cwk_m.queue_count != 0 ? 0 : 0xFFFFFFFFu;
+      return cwk_m.collapse_count[line];
     case CWK_VCE_STATS_POWER_EST:
       *mask = unsure ? 0 : 0xFFFFFFFFu;
       return cwk_m.power_est[line];
@@ -578,6 +594,9 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
     case CWK_VCE_LINE_STATE:
       for (line = 0; line < CWK_LINES; line++) {
         value |= (uint32_t)cwk_m.line_state[line] << (2 * line);
+        if (cwk_m.collapse_pending & (1u << line)) {
+          *mask &= ~(3u << (2 * line));
+        }
       }
       break;
     case CWK_VCE_LINE_MASK:

@@ -151,14 +151,19 @@ static void cwk_flush_tone(void) {
   cwk_m.tone_fill = 0;
 }
 
+static void cwk_tone_predict(cwk_sym_t *sym, const cwk_rec_t *recs,
+                             int groups);
+
 static void cwk_emit_tone(int tone) {
   int groups = cwk_m.beats_per_tone;
   cwk_sym_t *sym = cwk_sym(cwk_m.cur_sym);
+  cwk_rec_t made[4];
   int16_t x_re[CWK_LINES];
   int16_t x_im[CWK_LINES];
   int beat;
   int lane;
 
+  memset(made, 0, sizeof made);
   memset(x_re, 0, sizeof x_re);
   memset(x_im, 0, sizeof x_im);
   for (beat = 0; beat < groups; beat++) {
@@ -191,11 +196,15 @@ static void cwk_emit_tone(int tone) {
     rec->scale = (int)cwk_tone_scale(tone);
     memcpy(rec->x_re, x_re, sizeof x_re);
     memcpy(rec->x_im, x_im, sizeof x_im);
+    made[beat] = *rec;
     if (sym != NULL) {
       sym->records_left++;
     }
   }
   cwk_m.tone_fill = 0;
+  if (sym != NULL) {
+    cwk_tone_predict(sym, made, groups);
+  }
 }
 
 static void cwk_mark_malformed(void) {
@@ -218,15 +227,11 @@ static void cwk_end_symbol(void) {
   }
   sym->ended = 1;
 
-  /* a pass starts when any row can be accepted */
-  if (sym->sync && !sym->malformed && !sym->overrun &&
-      (sym->effective | sym->joining) != 0) {
+  /* pass settings at the symbol end */
+  if (sym->sync) {
     int group;
     int line;
 
-    sym->pass_predicted = 1;
-    cwk_m.pass_pending = 1;
-    cwk_m.pass_tones = sym->tone_count;
     for (line = 0; line < CWK_LINES; line++) {
       sym->step_exp[line] = (cwk_m.step_exp[line / 4] >> (8 * (line % 4))) &
                             0x1Fu;
@@ -238,6 +243,8 @@ static void cwk_end_symbol(void) {
       sym->scales[group] = (uint8_t)cwk_tone_scale(group * CWK_TONES_PER_SCALE);
     }
   }
+
+  cwk_symbol_pushed(sym);
   if (sym->records_left == 0) {
     cwk_symbol_end(sym);
   }
@@ -289,6 +296,10 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   sym->lfsr = cwk_m.pilot_seed;
   sym->lfsr_tone = -1;
 
+  sym->collapse_thresh = cwk_m.collapse_thresh;
+  sym->collapse_counted =
+      (uint16_t)(sym->effective | (sym->sync ? sym->joining : 0u));
+
   /* sync overrun */
   if (sym->sync) {
     int overrun = cwk_m.pass_pending;
@@ -307,6 +318,10 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
     }
     cwk_m.overrun_mode = -1;
   }
+
+  /* Without an overrun every tone carries the epoch of the boundary, so the
+     error former and the verdict run as the beats are pushed. */
+  sym->formed_at_push = sym->sync && !sym->overrun;
 }
 
 int cwk_core_push(const uint32_t *data, const uint32_t *tuser, int tlast) {
@@ -445,8 +460,8 @@ static void cwk_feq(int x_re, int x_im, const uint32_t *tap_word, int lane,
 }
 
 /* Outputs of one beat of a cancelled tone with the given epoch */
-static int cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
-                           int32_t *y_im, uint32_t *data) {
+int cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
+                    int32_t *y_im, uint32_t *data) {
   cwk_image_t *image = cwk_image(epoch);
   int64_t z_re[CWK_LINES];
   int64_t z_im[CWK_LINES];
@@ -515,6 +530,60 @@ static int cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
   return saturated;
 }
 
+static uint32_t cwk_power(int32_t re, int32_t im) {
+  return (uint32_t)((int64_t)re * re + (int64_t)im * im);
+}
+
+/* Tones under the collapse threshold whatever the legal tag, and the error former of a sync
+   symbol without overrun, as a tone is pushed */
+static void cwk_tone_predict(cwk_sym_t *sym, const cwk_rec_t *recs,
+                             int groups) {
+  int epochs[2];
+  int candidates = 1;
+  int beat;
+
+  epochs[0] = recs[0].epoch_lo;
+  if (recs[0].may_next && cwk_image(recs[0].epoch_lo + 1) != NULL) {
+    epochs[1] = recs[0].epoch_lo + 1;
+    candidates = 2;
+  }
+
+  for (beat = 0; beat < groups; beat++) {
+    int32_t y_re[2][CWK_LANES];
+    int32_t y_im[2][CWK_LANES];
+    uint32_t data[CWK_WORD_U32];
+    int candidate;
+    int lane;
+
+    for (candidate = 0; candidate < candidates; candidate++) {
+      cwk_cancel_beat(&recs[beat], epochs[candidate], y_re[candidate],
+                      y_im[candidate], data);
+    }
+    for (lane = 0; lane < CWK_LANES; lane++) {
+      int line = 4 * beat + lane;
+      int below_low;
+      int below_high;
+
+      if (line >= cwk_m.num_lines || !(sym->collapse_counted & (1u << line))) {
+        continue;
+      }
+      below_low = cwk_power(y_re[0][lane], y_im[0][lane]) < sym->collapse_thresh;
+      below_high = below_low;
+      if (candidates == 2) {
+        below_high =
+            cwk_power(y_re[1][lane], y_im[1][lane]) < sym->collapse_thresh;
+      }
+      sym->collapse_low[line] += below_low && below_high;
+    }
+    if (sym->formed_at_push) {
+      if (candidates != 1) {
+        cwk_core_error("sync tone %d may carry two epochs", recs[beat].tone);
+      }
+      cwk_sync_tone(sym, recs[beat].tone, beat, y_re[0], y_im[0]);
+    }
+  }
+}
+
 int cwk_core_pop(int epoch_seen, uint32_t *data, uint32_t *tuser,
                  int *tlast) {
   cwk_rec_t rec;
@@ -564,8 +633,20 @@ int cwk_core_pop(int epoch_seen, uint32_t *data, uint32_t *tuser,
         cwk_m.mark_tone = rec.tone + 1;
       }
     }
-    if (sym != NULL && sym->sync) {
-      cwk_sync_tone(sym, rec.tone, rec.group, y_re, y_im);
+    if (sym != NULL) {
+      int lane;
+
+      for (lane = 0; lane < CWK_LANES; lane++) {
+        int line = 4 * rec.group + lane;
+
+        if (line < cwk_m.num_lines && (sym->collapse_counted & (1u << line)) &&
+            cwk_power(y_re[lane], y_im[lane]) < sym->collapse_thresh) {
+          sym->collapse_seen[line]++;
+        }
+      }
+      if (sym->sync && !sym->formed_at_push) {
+        cwk_sync_tone(sym, rec.tone, rec.group, y_re, y_im);
+      }
     }
   }
 

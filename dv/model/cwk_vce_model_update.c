@@ -85,20 +85,104 @@ static int cwk_log2_ceil(int value) {
   return bits;
 }
 
-void cwk_symbol_end(cwk_sym_t *sym) {
-  uint16_t rows = sym->effective | sym->joining;
-  uint16_t accepted = 0;
-  int shift = cwk_log2_ceil(sym->tone_count);
+/* Quarter steps of log2: four times the leading-one position plus the two
+   bits below it */
+int cwk_gate_log(uint64_t energy) {
+  int position = 0;
+  uint64_t rest = energy;
+
+  if (energy == 0) {
+    return 0;
+  }
+  while (rest > 1) {
+    rest >>= 1;
+    position++;
+  }
+  if (position < 2) {
+    return 4 * position;
+  }
+  return 4 * position + (int)((energy >> (position - 2)) & 3u);
+}
+
+void cwk_gate_reset(void) {
   int line;
 
-  if (!sym->sync || sym->malformed) {
-    if (sym->pass_predicted) {
-      cwk_core_error("pass predicted for symbol %d without a verdict",
-                     sym->symbol);
-    }
-    sym->used = 0;
-    return;
+  for (line = 0; line < CWK_LINES; line++) {
+    cwk_m.gate_avg[line] = 0;
+    cwk_m.gate_seed_min[line] = 0;
+    cwk_m.gate_seed_count[line] = 0;
+    cwk_m.gate_seeded[line] = 0;
+    cwk_m.gate_run[line] = 0;
   }
+}
+
+/* Every average restarts when the latched sets change */
+static void cwk_gate_sets(const cwk_sym_t *sym) {
+  if (!cwk_m.gate_prev_valid || sym->effective != cwk_m.gate_prev_effective ||
+      sym->joining != cwk_m.gate_prev_joining) {
+    cwk_gate_reset();
+  }
+  cwk_m.gate_prev_valid = 1;
+  cwk_m.gate_prev_effective = sym->effective;
+  cwk_m.gate_prev_joining = sym->joining;
+}
+
+/* Impulse gate of one well-formed sync symbol without overrun */
+static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
+  int margin = (int)((cwk_m.gate >> CWK_VCE_GATE_MARGIN_SHIFT) &
+                     CWK_VCE_GATE_MARGIN_MASK);
+  int persist = (int)((cwk_m.gate >> CWK_VCE_GATE_PERSIST_SHIFT) &
+                      CWK_VCE_GATE_PERSIST_MASK);
+  uint16_t accepted = 0;
+  int line;
+
+  for (line = 0; line < cwk_m.num_lines; line++) {
+    uint64_t energy = sym->energy[line];
+
+    if (!(rows & (1u << line))) {
+      continue;
+    }
+
+    /* seeding: the lowest of the first three energies */
+    if (!cwk_m.gate_seeded[line]) {
+      if (cwk_m.gate_seed_count[line] == 0 ||
+          energy < cwk_m.gate_seed_min[line]) {
+        cwk_m.gate_seed_min[line] = energy;
+      }
+      cwk_m.gate_seed_count[line]++;
+      if (cwk_m.gate_seed_count[line] == 3) {
+        cwk_m.gate_avg[line] = cwk_m.gate_seed_min[line];
+        cwk_m.gate_seeded[line] = 1;
+        cwk_m.gate_run[line] = 0;
+      }
+      continue;
+    }
+
+    if (cwk_gate_log(energy) > cwk_gate_log(cwk_m.gate_avg[line]) + margin) {
+      cwk_m.gated_count[line]++;
+      cwk_m.gate_run[line]++;
+      if (cwk_m.gate_run[line] >= persist) {
+        cwk_m.gate_avg[line] = energy;
+        cwk_m.gate_run[line] = 0;
+      }
+      continue;
+    }
+
+    cwk_m.gate_run[line] = 0;
+    accepted |= (uint16_t)(1u << line);
+    cwk_m.gate_avg[line] = (uint64_t)((int64_t)cwk_m.gate_avg[line] +
+                                      cwk_floor_shift((int64_t)energy -
+                                                      (int64_t)cwk_m.gate_avg[line],
+                                                      3));
+  }
+  return accepted;
+}
+
+/* Statistics, power estimate, verdict and pass of a well-formed sync symbol */
+static void cwk_monitor_sync(cwk_sym_t *sym) {
+  uint16_t rows = sym->effective | sym->joining;
+  int shift = cwk_log2_ceil(sym->tone_count);
+  int line;
 
   for (line = 0; line < cwk_m.num_lines; line++) {
     uint64_t energy = sym->energy[line] >> 16;
@@ -133,22 +217,92 @@ void cwk_symbol_end(cwk_sym_t *sym) {
   }
 
   /* verdict */
-  if (!sym->overrun) {
-    accepted = rows;
+  if (sym->overrun) {
+    return;
   }
+  sym->accepted = cwk_gate(sym, rows);
   for (line = 0; line < cwk_m.num_lines; line++) {
-    if (accepted & (1u << line)) {
+    if (sym->accepted & (1u << line)) {
       cwk_m.accepted_count[line]++;
     }
   }
-  if (accepted != 0) {
-    if (!sym->pass_predicted) {
-      cwk_core_error("pass of symbol %d was not predicted", sym->symbol);
+  if (sym->accepted != 0) {
+    cwk_m.pass_pending = 1;
+    cwk_m.pass_tones = sym->tone_count;
+    cwk_pass_run(sym, sym->accepted);
+  }
+}
+
+/* Collapse findings as the symbol's last beat is pushed */
+static void cwk_collapse_find(cwk_sym_t *sym) {
+  int line;
+
+  for (line = 0; line < cwk_m.num_lines; line++) {
+    uint16_t bit = (uint16_t)(1u << line);
+
+    if (!(sym->collapse_counted & bit)) {
+      continue;
     }
-    cwk_pass_run(sym, accepted);
-  } else if (sym->pass_predicted) {
-    cwk_core_error("pass of symbol %d predicted, no row accepted",
-                   sym->symbol);
+    if (4 * sym->collapse_low[line] < sym->tone_count) {
+      continue;
+    }
+    if (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE) {
+      cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+      cwk_m.event_status |= CWK_VCE_EVENT_LEAVE_DISORDER;
+      cwk_m.collapse_pending |= bit;
+      sym->collapse_found |= bit;
+    }
+  }
+}
+
+void cwk_symbol_pushed(cwk_sym_t *sym) {
+  size_t slot;
+
+  cwk_collapse_find(sym);
+  if (!sym->sync || sym->malformed) {
+    return;
+  }
+  cwk_gate_sets(sym);
+  if (!sym->formed_at_push) {
+    return;
+  }
+
+  /* an overrun sync symbol updates P_i as it leaves, so it must be gone */
+  for (slot = 0; slot < cwk_m.sym_cap; slot++) {
+    cwk_sym_t *earlier = &cwk_m.syms[slot];
+
+    if (earlier->used && earlier != sym && earlier->sync &&
+        earlier->overrun && !earlier->malformed) {
+      cwk_core_error("sync symbol %d ended before sync symbol %d left",
+                     sym->symbol, earlier->symbol);
+    }
+  }
+  cwk_monitor_sync(sym);
+}
+
+/* The symbol's last expected beat has left */
+void cwk_symbol_end(cwk_sym_t *sym) {
+  int line;
+
+  for (line = 0; line < CWK_LINES; line++) {
+    uint16_t bit = (uint16_t)(1u << line);
+    int found = 4 * sym->collapse_seen[line] >= sym->tone_count;
+
+    if (!(sym->collapse_counted & bit)) {
+      cwk_m.collapse_count[line] = 0;
+      continue;
+    }
+    cwk_m.collapse_count[line] = (uint32_t)sym->collapse_seen[line];
+    if (found != (4 * sym->collapse_low[line] >= sym->tone_count)) {
+      cwk_core_error("collapse of line %d in symbol %d depended on the epoch "
+                     "tags",
+                     line, sym->symbol);
+    }
+  }
+  cwk_m.collapse_pending &= (uint16_t)~sym->collapse_found;
+
+  if (sym->sync && !sym->malformed && !sym->formed_at_push) {
+    cwk_monitor_sync(sym);
   }
   sym->used = 0;
 }

@@ -2,111 +2,24 @@
  * model_selftest.c : hand-computed checks of the reference model
  * ============================================================================ */
 
-#include "cwk_vce_model.h"
-#include "cwk_vce_model_int.h"
+#include "model_selftest.h"
 
 #include <stdio.h>
 #include <string.h>
 
-static int failures;
-static int checks;
+int failures;
+int checks;
+int shortfalls;
 
-#define CHECK_EQ(what, seen, expected)                                      \
-  do {                                                                      \
-    long long seen_value = (long long)(seen);                               \
-    long long expected_value = (long long)(expected);                       \
-    checks++;                                                               \
-    if (seen_value != expected_value) {                                     \
-      failures++;                                                           \
-      printf("FAIL %s:%d %s: %lld, expected %lld\n", __FILE__, __LINE__,    \
-             what, seen_value, expected_value);                             \
-    }                                                                       \
-  } while (0)
+/* Three sync symbols with the Walsh index of symbol, so the gate is seeded */
+static void seed_gate(int symbol, unsigned line_valid, int tones, int groups,
+                      const int *re, const int *im) {
+  int round;
 
-/* ============================================================================
- * Beat helpers
- * ============================================================================ */
-
-typedef struct {
-  svBitVecVal data[4];
-  svBitVecVal tuser[2];
-  int tlast;
-} beat_t;
-
-static void make_tuser(svBitVecVal *tuser, int symbol, int sync,
-                       unsigned line_valid, int tone, int group) {
-  tuser[0] = ((uint32_t)symbol & 0xFFFFu) | ((uint32_t)(sync & 1) << 16) |
-             ((line_valid & 0x7FFFu) << 17);
-  tuser[1] = ((line_valid >> 15) & 1u) | (((uint32_t)tone & 0x7FFu) << 1) |
-             (((uint32_t)group & 3u) << 12);
-}
-
-static void set_sample(svBitVecVal *word, int lane, int re, int im) {
-  word[lane] = ((uint32_t)re & 0xFFFFu) | (((uint32_t)im & 0xFFFFu) << 16);
-}
-
-static int sample_re(const svBitVecVal *word, int lane) {
-  return (int16_t)(word[lane] & 0xFFFFu);
-}
-
-static int sample_im(const svBitVecVal *word, int lane) {
-  return (int16_t)(word[lane] >> 16);
-}
-
-static void push(int symbol, int sync, unsigned line_valid, int tone,
-                 int group, int tlast, const svBitVecVal *data) {
-  svBitVecVal tuser[2];
-
-  make_tuser(tuser, symbol, sync, line_valid, tone, group);
-  cwk_model_push_beat(data, tuser, tlast);
-}
-
-/* Pops one beat; returns the pop result */
-static int pop(int epoch, beat_t *beat) {
-  return cwk_model_pop_beat(epoch, beat->data, beat->tuser, &beat->tlast);
-}
-
-static int beat_bypass(const beat_t *beat) {
-  return (int)((beat->tuser[1] >> 14) & 1u);
-}
-
-static int beat_epoch(const beat_t *beat) {
-  return (int)((beat->tuser[1] >> 15) & 0xFFu);
-}
-
-static int beat_tone(const beat_t *beat) {
-  return (int)((beat->tuser[1] >> 1) & 0x7FFu);
-}
-
-static uint32_t tap_word(int mant_re, int mant_im, int exponent) {
-  return ((uint32_t)mant_re & 0x3FFFu) | (((uint32_t)mant_im & 0x3FFFu) << 14) |
-         ((uint32_t)exponent << 28);
-}
-
-static int reg_read(int addr) {
-  int data = 0;
-
-  cwk_model_apb_read(addr, &data);
-  return data;
-}
-
-/* Push one symbol of tones, every sample of line i set to (re[i], im[i]) */
-static void push_symbol(int symbol, int sync, unsigned line_valid, int tones,
-                        int groups, const int *re, const int *im) {
-  int tone;
-  int group;
-
-  for (tone = 0; tone < tones; tone++) {
-    for (group = 0; group < groups; group++) {
-      svBitVecVal data[4];
-      int lane;
-
-      for (lane = 0; lane < 4; lane++) {
-        set_sample(data, lane, re[4 * group + lane], im[4 * group + lane]);
-      }
-      push(symbol, sync, line_valid, tone, group,
-           tone == tones - 1 && group == groups - 1, data);
-    }
+  for (round = 1; round <= 3; round++) {
+    push_symbol(symbol + 256 * round, 1, line_valid, tones, groups, re, im);
+    CHECK_EQ("seeding starts no pass", cwk_model_pass_pending(), 0);
+    CHECK_EQ("seeding drained", drain(), 0);
   }
 }
 
@@ -310,6 +223,7 @@ static void test_canceller(void) {
   beat_t beat;
 
   cwk_model_init(4, 4, 0, 0, 3);
+  cwk_model_apb_write(0x0E0, 0, 0xF);
   cwk_model_apb_write(0x100, 0x00000000, 0xF);
   cwk_model_apb_write(0x028, 0x10003, 0xF);
 
@@ -630,6 +544,7 @@ static void test_update(void) {
   CHECK_EQ("step", cwk_model_apb_write(0x0C0, 0x1414140C, 0xF), 0);
   CHECK_EQ("leak", cwk_model_apb_write(0x0D0, 0x00000304, 0xF), 0);
   CHECK_EQ("rejoin", cwk_model_apb_write(0x028, 0x10003, 0xF), 0);
+  CHECK_EQ("no collapse", cwk_model_apb_write(0x0E0, 0, 0xF), 0);
 
   /* C01 = 1000 - 1000j and C10 = 0 on every tone */
   for (tone = 0; tone < 16; tone++) {
@@ -639,6 +554,9 @@ static void test_update(void) {
     cwk_model_ram_write(0, tone * 4, word);
   }
 
+  seed_gate(0, 0x3, 16, 1, x_re, x_im);
+  CHECK_EQ("seeded average", reg_read(0x200 + 0x04), reg_read(0x200));
+  CHECK_EQ("accepted while seeding", reg_read(0x200 + 0x0C), 0);
   push_symbol(0, 1, 0x3, 16, 1, x_re, x_im);
   CHECK_EQ("pass pending", cwk_model_pass_pending(), 1);
   for (tone = 0; tone < 16; tone++) {
@@ -774,8 +692,10 @@ static void test_energy(void) {
   cwk_model_init(4, 16, 0, 0, 13);
   cwk_model_apb_write(0x01C, 4, 0xF);
   cwk_model_apb_write(0x028, 0x10001, 0xF);
+  cwk_model_apb_write(0x0E0, 0, 0xF);
 
   /* symbol 48 has Walsh index 3, so lines 1 and 2 see w = -1 */
+  seed_gate(48, 0xF, 16, 1, zero, zero);
   push_symbol(48, 1, 0xF, 16, 1, zero, zero);
   CHECK_EQ("early done", cwk_model_pass_done(), 0);
   CHECK_EQ("epoch stepped", cwk_model_epoch(), 1);
@@ -929,6 +849,9 @@ int main(void) {
   test_host();
   test_energy();
   test_random_framing();
-  printf("%d checks, %d failed\n", checks, failures);
+  test_monitor();
+  test_channel();
+  printf("%d checks, %d failed, %d acceptance shortfalls\n", checks, failures,
+         shortfalls);
   return failures != 0;
 }

@@ -1,0 +1,430 @@
+/* ============================================================================
+ * model_selftest_chan.c : channel generator and double-precision run checks
+ * ============================================================================ */
+
+#include "model_selftest.h"
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define RUN_LINES    16
+#define RUN_TONES    64
+#define RUN_SEEDING  3
+#define RUN_UPDATES  64
+#define RUN_JOIN     16
+#define RUN_AMPLITUDE 4096.0
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================ */
+
+/* Model of RUN_LINES lines with the channel's taps, every line ACTIVE */
+static void model_setup(int seed, int start_ideal) {
+  int tone;
+  int line;
+  int group;
+
+  cwk_model_init(RUN_LINES, RUN_TONES, 1, 1, seed);
+  CHECK_EQ("run period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
+  CHECK_EQ("run tones", cwk_model_apb_write(0x010, RUN_TONES, 0xF), 0);
+  CHECK_EQ("run feq", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  for (group = 0; group < 4; group++) {
+    CHECK_EQ("run step", cwk_model_apb_write(0x0C0 + 4 * group, 0x07070707, 0xF),
+             0);
+  }
+
+  for (tone = 0; tone < RUN_TONES; tone++) {
+    for (group = 0; group < 4; group++) {
+      svBitVecVal word[4];
+      int lane;
+
+      for (lane = 0; lane < 4; lane++) {
+        word[lane] = (svBitVecVal)cwk_chan_tap(4 * group + lane, tone);
+      }
+      cwk_model_ram_write(1, tone * 4 + group, word);
+    }
+    for (line = 0; line < cwk_m.coef_words; line++) {
+      svBitVecVal word[4] = {0, 0, 0, 0};
+      cwk_model_ram_write(0, tone * cwk_m.coef_stride + line, word);
+    }
+    if (!start_ideal) {
+      continue;
+    }
+    for (line = 0; line < RUN_LINES; line++) {
+      int other;
+
+      for (other = 0; other < RUN_LINES; other++) {
+        svBitVecVal word[4];
+        int address;
+
+        if (other == line) {
+          continue;
+        }
+        address = tone * cwk_m.coef_stride + cwk_m.pair_word[line][other];
+        cwk_model_ram_read(0, address, word);
+        word[line % 4] = (svBitVecVal)cwk_chan_ideal_coef(
+            line, other, tone, (int)cwk_tone_scale(tone));
+        cwk_model_ram_write(0, address, word);
+      }
+    }
+  }
+  CHECK_EQ("run rejoin", cwk_model_apb_write(0x028, 0x1FFFF, 0xF), 0);
+  cwk_chan_dbl_config_from_model();
+}
+
+/* One symbol of channel beats into the model, drained; returns the largest
+   distance of an output part from the pilot on a sync symbol */
+static int model_symbol(int symbol) {
+  int sync = (symbol & 15) == 0;
+  int walsh = (symbol >> 4) & 0xF;
+  int worst = 0;
+  int tone;
+  int group;
+  uint32_t state = cwk_m.pilot_seed;
+  int amplitude = 1 << cwk_m.pilot_shift;
+
+  for (tone = 0; tone < RUN_TONES; tone++) {
+    for (group = 0; group < 4; group++) {
+      svBitVecVal data[4];
+
+      cwk_chan_beat(symbol, tone, group, sync, walsh, data);
+      push(symbol, sync, 0xFFFF, tone, group,
+           tone == RUN_TONES - 1 && group == 3, data);
+    }
+  }
+  for (tone = 0; tone < RUN_TONES; tone++) {
+    int q_re;
+    int q_im;
+
+    cwk_lfsr_pilot(&state, &q_re, &q_im);
+    for (group = 0; group < 4; group++) {
+      beat_t beat;
+      int lane;
+
+      CHECK_EQ("run pop", pop(cwk_model_epoch(), &beat), 1);
+      for (lane = 0; lane < 4; lane++) {
+        int sign = cwk_walsh(4 * group + lane, walsh);
+        int distance_re = abs(sample_re(beat.data, lane) - sign * amplitude * q_re);
+        int distance_im = abs(sample_im(beat.data, lane) - sign * amplitude * q_im);
+
+        worst = distance_re > worst ? distance_re : worst;
+        worst = distance_im > worst ? distance_im : worst;
+      }
+    }
+  }
+  if (cwk_model_pass_pending()) {
+    cwk_model_pass_done();
+  }
+  return worst;
+}
+
+/* ============================================================================
+ * Channel
+ * ============================================================================ */
+
+/* With two lines the zero-coefficient residual is the one coupling */
+static void test_chan_levels(void) {
+  double low = 0.0;
+  double high = -100.0;
+  double worst_step = 0.0;
+  double previous = 0.0;
+  int in_range = 0;
+  int tone;
+  int line;
+
+  cwk_chan_init(3, 2, 256, -25.0, -45.0, -200.0, RUN_AMPLITUDE);
+  for (line = 0; line < 2; line++) {
+    for (tone = 0; tone < 256; tone++) {
+      double level = cwk_chan_residual_db(CWK_CHAN_DESIGN, line, tone);
+
+      in_range += level >= -45.01 && level <= -24.99;
+      if (line == 0) {
+        low = level < low ? level : low;
+        high = level > high ? level : high;
+        if (tone > 0 && fabs(level - previous) > worst_step) {
+          worst_step = fabs(level - previous);
+        }
+        previous = level;
+      }
+    }
+  }
+  CHECK_EQ("coupling within -45 to -25 dB", in_range, 512);
+  CHECK_RANGE("coupling varies over tones", high - low, 0.2, 20.0);
+  CHECK_RANGE("coupling smooth", worst_step, 0.0, 0.5);
+
+  /* sixteen lines: fifteen couplings add up */
+  cwk_chan_init(4, 16, 64, -45.0, -25.0, -200.0, RUN_AMPLITUDE);
+  in_range = 0;
+  for (line = 0; line < 16; line++) {
+    for (tone = 0; tone < 64; tone++) {
+      double level = cwk_chan_residual_db(CWK_CHAN_DESIGN, line, tone);
+      in_range += level >= -33.3 && level <= -13.2;
+    }
+  }
+  CHECK_EQ("sixteen lines in range", in_range, 16 * 64);
+  CHECK_RANGE("uncancelled below target", cwk_chan_fraction_below(CWK_CHAN_DESIGN, 45.0),
+              0.0, 0.0);
+  CHECK_RANGE("ideal meets target", cwk_chan_fraction_below(CWK_CHAN_IDEAL, 45.0),
+              1.0, 1.0);
+  CHECK_RANGE("ideal deep", cwk_chan_mean_residual_db(CWK_CHAN_IDEAL), -200.0,
+              -60.0);
+  cwk_chan_dbl_reset(CWK_CHAN_IDEAL);
+  CHECK_RANGE("exact ideal deeper", cwk_chan_mean_residual_db(CWK_CHAN_DOUBLE),
+              -400.0, -200.0);
+}
+
+/* Taps keep the most mantissa bits, and their inverse of the direct gain
+   with the ideal coefficients returns the pilots bit for bit but rounding */
+static void test_chan_taps(void) {
+  int normalized = 0;
+  int tone;
+  int line;
+  int worst;
+
+  cwk_chan_init(5, RUN_LINES, RUN_TONES, -45.0, -25.0, -200.0, RUN_AMPLITUDE);
+  for (tone = 0; tone < RUN_TONES; tone++) {
+    for (line = 0; line < RUN_LINES; line++) {
+      uint32_t tap = (uint32_t)cwk_chan_tap(line, tone);
+      long mant_re = labs((long)cwk_sext(tap, 14));
+      long mant_im = labs((long)cwk_sext(tap >> 14, 14));
+      long peak = mant_re > mant_im ? mant_re : mant_im;
+
+      normalized += peak >= 4096 && peak <= 8192;
+    }
+  }
+  CHECK_EQ("taps normalized", normalized, RUN_TONES * RUN_LINES);
+
+  model_setup(41, 1);
+  worst = model_symbol(0);
+  CHECK_RANGE("ideal output at the pilot", worst, 0, 3);
+  CHECK_EQ("ideal run errors", cwk_model_error_count(), 0);
+
+  model_setup(41, 0);
+  worst = model_symbol(0);
+  CHECK_RANGE("uncancelled output off the pilot", worst, 100, 40000);
+}
+
+/* ============================================================================
+ * Impulses
+ * ============================================================================ */
+
+static void test_chan_impulse_hits(void) {
+  int hits_on = 0;
+  int hits_off = 0;
+  int symbol;
+
+  cwk_chan_init(6, 4, 16, -45.0, -25.0, -60.0, RUN_AMPLITUDE);
+  cwk_chan_set_impulse(0x5, 0.1, -40.0);
+  for (symbol = 0; symbol < 65536; symbol += 16) {
+    hits_on += cwk_chan_impulse_hit(symbol, 2);
+    hits_off += cwk_chan_impulse_hit(symbol, 1);
+  }
+  CHECK_RANGE("impulse fraction", hits_on, 4096 * 0.1 - 60, 4096 * 0.1 + 60);
+  CHECK_EQ("impulse lines", hits_off, 0);
+}
+
+/* ============================================================================
+ * Tracking, fixed point against double precision
+ * ============================================================================ */
+
+typedef struct {
+  double fraction_model;
+  double fraction_double;
+  double mean_model;
+  double mean_double;
+  int    late_hits;
+  int    late_hits_accepted;
+  int    accepted_mismatch;
+  double join_double;
+  double error_floor_db;
+  uint32_t gated;
+} run_result_t;
+
+/* Coefficients of the double run, quantized, into the model's RAM */
+static void model_load_double(void) {
+  int tone;
+  int line;
+  int other;
+
+  for (tone = 0; tone < RUN_TONES; tone++) {
+    for (line = 0; line < RUN_LINES; line++) {
+      for (other = 0; other < RUN_LINES; other++) {
+        svBitVecVal word[4];
+        int address;
+
+        if (other == line) {
+          continue;
+        }
+        address = tone * cwk_m.coef_stride + cwk_m.pair_word[line][other];
+        cwk_model_ram_read(0, address, word);
+        word[line % 4] = (svBitVecVal)cwk_chan_dbl_coef(
+            line, other, tone, (int)cwk_tone_scale(tone));
+        cwk_model_ram_write(0, address, word);
+      }
+    }
+  }
+}
+
+/* A join of every line in double precision, then the same tracking updates
+   in the model and in double precision */
+enum { IMPULSES_NONE, IMPULSES_LATE, IMPULSES_ALWAYS };
+
+static double impulse_level_db;
+
+static run_result_t tracking_run(int impulses) {
+  run_result_t result;
+  int first = RUN_SEEDING + RUN_JOIN + 1;
+  int round;
+  int line;
+
+  memset(&result, 0, sizeof result);
+  cwk_chan_init(7, RUN_LINES, RUN_TONES, -45.0, -25.0, -60.0, RUN_AMPLITUDE);
+  if (impulses == IMPULSES_ALWAYS) {
+    cwk_chan_set_impulse(0xFFFF, 0.1, impulse_level_db);
+  }
+  model_setup(43, 0);
+  cwk_chan_dbl_reset(0);
+  for (round = 1; round < first; round++) {
+    cwk_chan_dbl_sync(16 * round, 0, 0xFFFF, 0);
+  }
+  result.join_double = cwk_chan_mean_residual_db(CWK_CHAN_DOUBLE);
+  model_load_double();
+
+  for (round = first; round < first + RUN_SEEDING + RUN_UPDATES; round++) {
+    int symbol = 16 * round;
+    int accepted;
+    uint32_t before = cwk_m.accepted_count[0];
+
+    if (impulses == IMPULSES_LATE &&
+        round == first + RUN_SEEDING + RUN_UPDATES / 2) {
+      cwk_chan_set_impulse(0xFFFF, 0.1, impulse_level_db);
+    }
+    accepted = cwk_chan_dbl_sync(symbol, 0xFFFF, 0, 0);
+
+    model_symbol(symbol);
+    if (round < first + RUN_SEEDING) {
+      result.accepted_mismatch += accepted != 0;
+      continue;
+    }
+    result.accepted_mismatch +=
+        ((accepted & 1) != 0) != (cwk_m.accepted_count[0] != before);
+    if (round >= first + RUN_SEEDING + RUN_UPDATES / 2) {
+      for (line = 0; line < RUN_LINES; line++) {
+        int hit = cwk_chan_impulse_hit(symbol, line);
+        result.late_hits += hit;
+        result.late_hits_accepted += hit && (accepted & (1 << line));
+      }
+    }
+  }
+  for (line = 0; line < RUN_LINES; line++) {
+    result.gated += cwk_m.gated_count[line];
+    result.error_floor_db += cwk_chan_dbl_energy_db(line) / RUN_LINES;
+  }
+  CHECK_EQ("image loads", cwk_chan_load_model_image(), 1);
+  result.fraction_model = cwk_chan_fraction_below(CWK_CHAN_DESIGN, 45.0);
+  result.fraction_double = cwk_chan_fraction_below(CWK_CHAN_DOUBLE, 45.0);
+  result.mean_model = cwk_chan_mean_residual_db(CWK_CHAN_DESIGN);
+  result.mean_double = cwk_chan_mean_residual_db(CWK_CHAN_DOUBLE);
+  printf("tracking%s: error floor %.2f dB; join %.2f dB; model %.1f %% at -45 dB, mean %.2f dB; "
+         "double %.1f %%, mean %.2f dB; gated rows %u\n",
+         impulses == IMPULSES_NONE   ? ""
+         : impulses == IMPULSES_LATE ? " with late impulses"
+                                     : " with impulses throughout",
+         result.error_floor_db, result.join_double,
+         100.0 * result.fraction_model, result.mean_model,
+         100.0 * result.fraction_double, result.mean_double,
+         (unsigned)result.gated);
+  return result;
+}
+
+static void test_chan_tracking(void) {
+  run_result_t clean = tracking_run(IMPULSES_NONE);
+  run_result_t late;
+  run_result_t always;
+
+  CHECK_RANGE("join estimate short of -45 dB", clean.join_double, -45.0, -30.0);
+  CHECK_RANGE("double meets -45 dB", clean.fraction_double, 0.95, 1.0);
+  CHECK_RANGE("model meets -45 dB", clean.fraction_model, 0.95, 1.0);
+  CHECK_RANGE("model within 1 dB of double", clean.mean_model - clean.mean_double,
+              -1.0, 1.0);
+  CHECK_EQ("verdicts agree", clean.accepted_mismatch, 0);
+  CHECK_EQ("clean run gates nothing", clean.gated, 0);
+  CHECK_EQ("clean run model errors", cwk_model_error_count(), 0);
+  CHECK_RANGE("error floor near the noise", clean.error_floor_db, -62.0, -50.0);
+  impulse_level_db = clean.error_floor_db + 20.0;
+
+  /* Impulses 20 dB above the settled floor, from half-way through the
+     tracking or from its start. An impulse accepted while the floor is still
+     falling lifts the linear average by about 11 dB, after which the later
+     ones sit inside the 12 dB margin. The model must agree with the double
+     run; the robustness target itself is a shortfall of the gate rules. */
+  late = tracking_run(IMPULSES_LATE);
+  CHECK_RANGE("late impulses seen", late.late_hits, 1, 100000);
+  CHECK_RANGE("late impulses gated in model", late.gated, 1, 100000);
+  CHECK_RANGE("late impulse model within 1 dB of double",
+              late.mean_model - late.mean_double, -1.0, 1.0);
+  CHECK_EQ("late impulse run model errors", cwk_model_error_count(), 0);
+  CHECK_SHORTFALL("late impulses accepted in double", late.late_hits_accepted,
+                  0, 0);
+  CHECK_SHORTFALL("late impulse run against clean, dB",
+                  late.mean_model - clean.mean_model, -1.0, 1.0);
+
+  always = tracking_run(IMPULSES_ALWAYS);
+  CHECK_RANGE("impulse model within 1 dB of double",
+              always.mean_model - always.mean_double, -1.0, 1.0);
+  CHECK_EQ("impulse run model errors", cwk_model_error_count(), 0);
+  CHECK_SHORTFALL("impulse run against clean, dB",
+                  always.mean_model - clean.mean_model, -1.0, 1.0);
+
+  /* a line that stops sending leaves in disorder on the next symbol */
+  cwk_chan_set_silent(1 << 3);
+  model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 17);
+  CHECK_EQ("silent line frozen", cwk_model_line_state(3), 3);
+  CHECK_EQ("silent line event", reg_read(0x040) & 0x10, 0x10);
+  CHECK_EQ("other lines stay", reg_read(0x02C), (int)(0xAAAAAAAAu ^ (1u << 6)));
+  model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 18);
+  CHECK_EQ("silent line masked next", cwk_model_effective(), 0xFFF7);
+}
+
+/* ============================================================================
+ * Join in double precision
+ * ============================================================================ */
+
+static void test_chan_join(void) {
+  int round;
+  int finished;
+
+  cwk_chan_init(9, RUN_LINES, RUN_TONES, -45.0, -25.0, -60.0, RUN_AMPLITUDE);
+  model_setup(45, 0);
+  cwk_chan_dbl_reset(CWK_CHAN_IDEAL);
+  CHECK_RANGE("exact start meets target",
+              cwk_chan_fraction_below(CWK_CHAN_DOUBLE, 45.0), 1.0, 1.0);
+
+  /* lines 14 and 15 join beside 14 lines in service, from zero */
+  for (round = 1; round <= RUN_SEEDING + RUN_JOIN; round++) {
+    cwk_chan_dbl_sync(16 * round, 0x3FFF, 0xC000, 0);
+  }
+  finished = cwk_chan_dbl_coef(14, 0, 0, 0) != 0 && cwk_chan_dbl_coef(0, 15, 0, 0) != 0;
+  CHECK_EQ("join entries written", finished, 1);
+  CHECK_RANGE("joined line 14", cwk_chan_line_residual_db(CWK_CHAN_DOUBLE, 14),
+              -45.0, -30.0);
+  CHECK_RANGE("in-service line 0 beside the joiners",
+              cwk_chan_line_residual_db(CWK_CHAN_DOUBLE, 0), -400.0, -45.0);
+
+  /* the join estimate plus tracking of every line */
+  for (round = RUN_SEEDING + RUN_JOIN + 1;
+       round <= 2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES; round++) {
+    cwk_chan_dbl_sync(16 * round, 0xFFFF, 0, 0);
+  }
+  CHECK_RANGE("joined and tracked", cwk_chan_fraction_below(CWK_CHAN_DOUBLE, 45.0),
+              0.95, 1.0);
+}
+
+void test_channel(void) {
+  test_chan_levels();
+  test_chan_taps();
+  test_chan_impulse_hits();
+  test_chan_tracking();
+  test_chan_join();
+}
