@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL faults
+# ============================================================================
+"""Draw one-line faults into the mutant table, or run the table's rows.
+
+draw  Picks lines of each named unit with shuf from a fixed random source,
+      the unit's share of control and data lines, and applies the first
+      operator of the fixed list that matches. Rows are only appended.
+run   Applies each selected row to a copy of the tree and runs the unit's
+      test command there. A row is killed when its test fails. A mutated
+      design that does not build is reported as a build error, never as a
+      kill.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+UNITS = os.path.join(ROOT, "dv", "mutants", "unit_tests.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
+RUN_TIMEOUT = 900
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r">>>", ">>"),
+    (r"(?<![<>])>>(?!>)", "<<"),
+    (r"(?<![+\-])\+(?![+:])", "-"),
+    (r"(?<![\-+])-(?![\-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+    (r"\|(?![|=])", "&"),
+    (r"&(?![&=])", "|"),
+    (r"\^", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"(?:\b|_)(if|case|state|valid|ready|en|enable|pending|flight|gnt|grant|"
+    r"req|last|start|end|busy|abort|bypass|hold|free|push|pop|full|empty|"
+    r"count|commit|pass|tag|epoch|sym|refuse|done|seen|open|lock|cut)(?:\b|_)",
+    re.IGNORECASE)
+
+SKIP_STARTS = ("import", "`", "localparam", "parameter", "typedef", "module",
+               "input", "output", "logic", "assert", "bind", "end", "//",
+               "function", "return", "for ")
+
+
+def read_rows(path, columns):
+    rows = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                rows.append(dict(zip(columns, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def unit_table():
+    return {row["unit"]: row for row in read_rows(
+        UNITS, ["unit", "pattern", "control", "data", "command"])}
+
+
+def code_part(text):
+    return text.split("//", 1)[0]
+
+
+def mutate(text):
+    code = code_part(text)
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + replacement + code[match.end():]
+            return (new + text[len(code):]).rstrip()
+    return None
+
+
+def candidates(files):
+    pool = {}
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                code = code_part(text).strip()
+                if not code or code.startswith(SKIP_STARTS):
+                    continue
+                if code.rstrip(";").endswith(("begin", "else")):
+                    continue
+                # lint sinks for unused bits carry no behaviour
+                if "unused" in code:
+                    continue
+                if mutate(text.rstrip("\n")) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                pool[f"{path}:{number}"] = (path, number, kind,
+                                            text.rstrip("\n"))
+    return pool
+
+
+def shuf(items, seed):
+    source = os.path.join(ROOT, "build", f"mutant_seed_{seed}")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"],
+                            input="\n".join(items) + "\n", text=True,
+                            capture_output=True, check=True)
+    os.remove(source)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_rows(TABLE, COLUMNS)
+    taken = {(row["file"], row["line"]) for row in rows}
+    drawn_units = {row["unit"] for row in rows}
+    units = unit_table()
+    new_rows = []
+    for unit in args.units:
+        if unit in drawn_units:
+            print(f"{unit}: already drawn")
+            continue
+        spec = units[unit]
+        files = sorted(os.path.join("rtl", name)
+                       for name in os.listdir(os.path.join(ROOT, "rtl"))
+                       if re.fullmatch(spec["pattern"], name))
+        pool = candidates(files)
+        wanted = {"control": int(spec["control"]), "data": int(spec["data"])}
+        for key in shuf(sorted(pool), f"{args.seed}-{unit}"):
+            path, number, kind, text = pool[key]
+            if wanted[kind] == 0 or (path, str(number)) in taken:
+                continue
+            wanted[kind] -= 1
+            taken.add((path, str(number)))
+            new_rows.append({"unit": unit, "file": path, "line": str(number),
+                             "kind": kind, "old": text.strip(),
+                             "new": mutate(text).strip()})
+        if any(wanted.values()):
+            print(f"{unit}: too few candidate lines")
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    with open(TABLE, "a") as handle:
+        if not rows:
+            handle.write("#" + "\t".join(COLUMNS) + "\n")
+        for offset, row in enumerate(new_rows):
+            row["id"] = str(next_id + offset)
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    print(f"drew {len(new_rows)} rows")
+
+
+def copy_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    listed = subprocess.run(
+        ["git", "-C", ROOT, "ls-files", "--cached", "--others",
+         "--exclude-standard"], capture_output=True, text=True, check=True)
+    for name in listed.stdout.splitlines():
+        source = os.path.join(ROOT, name)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(work, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def run_one(row, command):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(work)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        text = handle.readlines()
+    # The line is found by its text, nearest to where it was drawn, so that
+    # edits above it do not retire the row.
+    matches = [index for index, line in enumerate(text)
+               if line.strip() == row["old"]]
+    if not matches:
+        return row, "line gone"
+    number = min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+    indent = text[number][:len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    log = open(os.path.join(work, "mutant.log"), "w")
+    built = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+         "-Wno-style", "-f", "rtl/cwk_vce.f", "--top-module", "cwk_vce"],
+        cwd=work, stdout=log, stderr=subprocess.STDOUT)
+    if built.returncode != 0:
+        return row, "build error"
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=work,
+                                stdout=log, stderr=subprocess.STDOUT,
+                                timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "time-out"
+    return row, "killed" if result.returncode != 0 else "SURVIVED"
+
+
+def run(args):
+    units = unit_table()
+    waived = {row["id"]: row["reason"] for row in read_rows(
+        WAIVERS, ["id", "reason"])}
+    rows = [row for row in read_rows(TABLE, COLUMNS)
+            if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        print("no mutant selected")
+        return 1
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        jobs = [pool.submit(run_one, row, units[row["unit"]]["command"])
+                for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, verdict = job.result()
+            if verdict != "killed" and row["id"] in waived:
+                verdict += " (waived: " + waived[row["id"]] + ")"
+            elif verdict != "killed":
+                failed += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<13} {verdict}",
+                  flush=True)
+    print(f"mutants: {len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", default="candlewick")
+    draw_parser.add_argument("units", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
