@@ -24,6 +24,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "unit_tests.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 RUN_TIMEOUT = 900
 
@@ -216,9 +217,14 @@ def run(args):
     if not rows:
         print("no mutant selected")
         return 1
+    # A row may name a test of its own where the unit's test cannot see the
+    # fault, for example a primitive whose flag only the canceller uses.
+    row_tests = {row["id"]: row["command"] for row in read_rows(
+        ROW_TESTS, ["id", "command"])}
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, units[row["unit"]]["command"])
+        jobs = [pool.submit(run_one, row, row_tests.get(
+                    row["id"], units[row["unit"]]["command"]))
                 for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict = job.result()
