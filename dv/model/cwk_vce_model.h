@@ -125,6 +125,11 @@ int  cwk_model_pending_beats(void);
  * done), -1 decided by the model (the default, restored after each sync
  * symbol).
  *
+ * A join batch, or a JOIN without the joining estimator, becomes ACTIVE at
+ * the first boundary pushed after cwk_model_pass_done of the pass that
+ * completed or cleared it, so the testbench reports that pass's end before
+ * it pushes the next symbol's first beat.
+ *
  * cwk_model_zero_fill_done is called when STATUS shows the zero fill ended,
  * cwk_model_host_done when HOST_STATUS shows the access done. Until then the
  * bits that depend on them are not checkable, and the new tone count is not
@@ -152,6 +157,11 @@ int         cwk_model_epoch(void);
 int         cwk_model_effective(void);
 int         cwk_model_line_state(int line);
 int         cwk_model_lane_cycles(void);
+
+/* Walsh record of a row, the clear set, and whether a join batch runs */
+int         cwk_model_join_record(int line);
+int         cwk_model_clear_set(void);
+int         cwk_model_batch_runs(void);
 int         cwk_model_error_count(void);
 const char *cwk_model_last_error(void);
 
@@ -208,13 +218,24 @@ int    cwk_chan_ideal_coef(int i, int j, int tone, int scale);
  * quantized sources, over the direct signal, in dB. Only pairs of lines in
  * the effective set are applied, and only effective, sending lines are
  * measured. Group scales come from cwk_chan_set_scale, or from the model's
- * registers by cwk_chan_load_model_image and cwk_chan_dbl_config_from_model. */
+ * registers by cwk_chan_load_model_image and cwk_chan_dbl_config_from_model.
+ * The design's taps are the channel's quantized taps until they are loaded
+ * with cwk_chan_load_tap_word (or from the model's image), so a run with FEQ
+ * tracking measures the taps in use. cwk_chan_set_sources limits the lines
+ * whose crosstalk is counted (all by default), to measure the residual among
+ * in-service lines while others join. cwk_chan_set_band_fext moves the
+ * couplings of a band of tones into another FEXT range, for tone groups at
+ * a larger scale, and recomputes its taps and ideal coefficients. */
 
 #define CWK_CHAN_DESIGN 0
 #define CWK_CHAN_DOUBLE 1
 #define CWK_CHAN_IDEAL  2
 
 void   cwk_chan_set_effective(int line_mask);
+void   cwk_chan_set_sources(int line_mask);
+void   cwk_chan_set_band_fext(int first_tone, int tone_count,
+                              double fext_db_min, double fext_db_max);
+void   cwk_chan_load_tap_word(int tone, int group, const svBitVecVal *data);
 void   cwk_chan_set_scale(int group, int scale);
 void   cwk_chan_load_coef_word(int tone, int word, const svBitVecVal *data);
 int    cwk_chan_load_model_image(void);
@@ -235,14 +256,19 @@ double cwk_chan_line_residual_db(int source, int line);
  * symbol overran. It returns the accepted rows. cwk_chan_dbl_reset starts
  * from zero, from the ideal coefficients (exact taps) or from the design's
  * loaded image. cwk_chan_dbl_energy_db is the last error energy of a line
- * per tone over 2 x signal_amplitude^2. */
+ * per tone over 2 x signal_amplitude^2. With FEQ tracking in the model's
+ * build the run tracks its exact taps by the same rule. The Walsh records
+ * are cleared when a batch starts (a joining set after none), and
+ * cwk_chan_dbl_clear zeroes the rows and columns of lines that left it. */
 
 void   cwk_chan_dbl_config_from_model(void);
 void   cwk_chan_dbl_reset(int start);
 int    cwk_chan_dbl_sync(int symbol, int effective, int joining, int overrun);
 int    cwk_chan_dbl_coef(int i, int j, int tone, int scale);
+int    cwk_chan_dbl_tap(int line, int tone);
 double cwk_chan_dbl_power(int line);
 double cwk_chan_dbl_energy_db(int line);
+void   cwk_chan_dbl_clear(int line_mask);
 
 #ifdef __cplusplus
 }

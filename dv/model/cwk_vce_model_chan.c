@@ -36,6 +36,7 @@ typedef struct {
   int      qam_bits;
   uint16_t silent;
   uint16_t effective;
+  uint16_t sources;
 
   /* pilots */
   uint32_t pilot_seed;
@@ -53,6 +54,7 @@ typedef struct {
   cwk_cplx_t *channel;
   cwk_cplx_t *feq_exact;
   uint32_t   *taps;
+  uint32_t   *taps_design;
   cwk_cplx_t *ideal;
 
   /* coefficient image of the design, 16-bit parts */
@@ -63,7 +65,11 @@ typedef struct {
   cwk_cplx_t *coef;
   cwk_cplx_t *residual_error;
   cwk_cplx_t *join_sum;
+  cwk_cplx_t *feq_double;
   uint16_t    join_record[CWK_LINES];
+  int         batch_running;
+  int         feq_track;
+  int         feq_mu_shift;
   int         step_exp[CWK_LINES];
   int         batch_shift;
   int         leak_shift;
@@ -73,7 +79,7 @@ typedef struct {
   double      power[CWK_LINES];
   int         power_valid[CWK_LINES];
   double      energy[CWK_LINES];
-  double      gate_avg[CWK_LINES];
+  int         gate_avg[CWK_LINES];
   double      gate_seed_min[CWK_LINES];
   int         gate_seed_count[CWK_LINES];
   int         gate_seeded[CWK_LINES];
@@ -348,11 +354,33 @@ static void cwk_chan_free(void) {
   free(cwk_ch.q_im);
   free(cwk_ch.channel);
   free(cwk_ch.taps);
+  free(cwk_ch.taps_design);
+  free(cwk_ch.feq_double);
   free(cwk_ch.ideal);
   free(cwk_ch.design);
   free(cwk_ch.coef);
   free(cwk_ch.residual_error);
   free(cwk_ch.join_sum);
+}
+
+/* FEQ taps and the coefficients that cancel with them */
+static void cwk_chan_equalize(int first, int last) {
+  int tone;
+  int line;
+
+  for (tone = first; tone < last; tone++) {
+    cwk_chan_direct_inverse(tone, &cwk_ch.feq_exact[tone * CWK_LINES]);
+    for (line = 0; line < cwk_ch.lines; line++) {
+      cwk_ch.taps[tone * CWK_LINES + line] =
+          cwk_chan_tap_word(cwk_ch.feq_exact[tone * CWK_LINES + line]);
+      cwk_ch.taps_design[tone * CWK_LINES + line] =
+          cwk_ch.taps[tone * CWK_LINES + line];
+      cwk_ch.feq_double[tone * CWK_LINES + line] =
+          cwk_ch.feq_exact[tone * CWK_LINES + line];
+    }
+    cwk_chan_zero_forcing(tone, 1,
+                          &cwk_ch.ideal[cwk_chan_index(tone, 0, 0)]);
+  }
 }
 
 static void cwk_chan_build(void) {
@@ -412,16 +440,7 @@ static void cwk_chan_build(void) {
     }
   }
 
-  /* FEQ taps and the coefficients that cancel with them */
-  for (tone = 0; tone < tones; tone++) {
-    cwk_chan_direct_inverse(tone, &cwk_ch.feq_exact[tone * CWK_LINES]);
-    for (line = 0; line < lines; line++) {
-      cwk_ch.taps[tone * CWK_LINES + line] =
-          cwk_chan_tap_word(cwk_ch.feq_exact[tone * CWK_LINES + line]);
-    }
-    cwk_chan_zero_forcing(tone, 1,
-                          &cwk_ch.ideal[cwk_chan_index(tone, 0, 0)]);
-  }
+  cwk_chan_equalize(0, tones);
 }
 
 void cwk_chan_set_pilot(int pilot_seed, int pilot_shift, int sync_log2) {
@@ -465,12 +484,17 @@ void cwk_chan_init(int seed, int num_lines, int tones, double fext_db_min,
   cwk_ch.amplitude = signal_amplitude;
   cwk_ch.qam_bits = 2;
   cwk_ch.effective = (uint16_t)((1u << num_lines) - 1u);
+  cwk_ch.sources = 0xFFFFu;
 
   cells = (size_t)tones * CWK_LINES * CWK_LINES;
   cwk_ch.q_re = (int8_t *)calloc((size_t)tones, sizeof(int8_t));
   cwk_ch.q_im = (int8_t *)calloc((size_t)tones, sizeof(int8_t));
   cwk_ch.channel = (cwk_cplx_t *)calloc(cells, sizeof(cwk_cplx_t));
   cwk_ch.taps = (uint32_t *)calloc((size_t)tones * CWK_LINES, sizeof(uint32_t));
+  cwk_ch.taps_design =
+      (uint32_t *)calloc((size_t)tones * CWK_LINES, sizeof(uint32_t));
+  cwk_ch.feq_double =
+      (cwk_cplx_t *)calloc((size_t)tones * CWK_LINES, sizeof(cwk_cplx_t));
   cwk_ch.feq_exact =
       (cwk_cplx_t *)calloc((size_t)tones * CWK_LINES, sizeof(cwk_cplx_t));
   cwk_ch.ideal = (cwk_cplx_t *)calloc(cells, sizeof(cwk_cplx_t));
@@ -638,6 +662,65 @@ void cwk_chan_set_effective(int line_mask) {
   cwk_ch.effective = (uint16_t)line_mask;
 }
 
+void cwk_chan_set_sources(int line_mask) {
+  cwk_ch.sources = (uint16_t)line_mask;
+}
+
+/* Couplings of tones first..first+count-1 move from the channel's FEXT range
+   to [fext_db_min, fext_db_max], keeping their place within the range */
+void cwk_chan_set_band_fext(int first, int count, double fext_db_min,
+                            double fext_db_max) {
+  double low = fext_db_min < fext_db_max ? fext_db_min : fext_db_max;
+  double high = fext_db_min < fext_db_max ? fext_db_max : fext_db_min;
+  double span = cwk_ch.fext_high - cwk_ch.fext_low;
+  int last = first + count;
+  int tone;
+  int line;
+  int other;
+
+  if (!cwk_ch.ready || first < 0 || count < 1 || last > cwk_ch.tones) {
+    cwk_core_error("band of %d tones from %d outside the channel", count,
+                   first);
+    return;
+  }
+  for (tone = first; tone < last; tone++) {
+    for (line = 0; line < cwk_ch.lines; line++) {
+      cwk_cplx_t direct = cwk_ch.channel[cwk_chan_index(tone, line, line)];
+
+      for (other = 0; other < cwk_ch.lines; other++) {
+        size_t index = cwk_chan_index(tone, line, other);
+        double db;
+        double place;
+
+        if (other == line) {
+          continue;
+        }
+        db = 20.0 * log10(cabs(cwk_ch.channel[index] / direct));
+        place = span > 0.0 ? (db - cwk_ch.fext_low) / span : 0.0;
+        cwk_ch.channel[index] *=
+            pow(10.0, (low + place * (high - low) - db) / 20.0);
+      }
+    }
+  }
+  cwk_chan_equalize(first, last);
+}
+
+/* One tap RAM word of a tone: the design's taps of lines 4 group to
+   4 group + 3 */
+void cwk_chan_load_tap_word(int tone, int group, const svBitVecVal *data) {
+  int lane;
+
+  if (tone < 0 || tone >= cwk_ch.tones || group < 0 || group > 3) {
+    return;
+  }
+  for (lane = 0; lane < CWK_LANES; lane++) {
+    if (4 * group + lane < cwk_ch.lines) {
+      cwk_ch.taps_design[tone * CWK_LINES + 4 * group + lane] =
+          (uint32_t)data[lane];
+    }
+  }
+}
+
 void cwk_chan_set_scale(int group, int scale) {
   if (group >= 0 && group < CWK_CHAN_GROUPS) {
     cwk_ch.scales[group] = (uint8_t)(scale & 7);
@@ -684,8 +767,16 @@ int cwk_chan_load_model_image(void) {
     return 0;
   }
   for (tone = 0; tone < cwk_ch.tones; tone++) {
+    int group;
+
     if (tone % CWK_TONES_PER_SCALE == 0) {
       cwk_chan_set_scale(tone / CWK_TONES_PER_SCALE, (int)cwk_tone_scale(tone));
+    }
+    for (group = 0; group < cwk_m.beats_per_tone; group++) {
+      uint32_t word[CWK_WORD_U32];
+
+      cwk_core_ram_read(1, tone * 4 + group, -1, word);
+      cwk_chan_load_tap_word(tone, group, (const svBitVecVal *)word);
     }
     for (row = 0; row < cwk_ch.lines; row++) {
       for (column = 0; column < cwk_ch.lines; column++) {
@@ -731,7 +822,8 @@ static cwk_cplx_t cwk_chan_image_coef(int source, int tone, int row,
 double cwk_chan_residual_db(int source, int line, int tone) {
   cwk_cplx_t row_coef[CWK_LINES];
   cwk_cplx_t feq[CWK_LINES];
-  uint16_t sending = (uint16_t)~cwk_ch.silent;
+  uint16_t sending = (uint16_t)(~cwk_ch.silent &
+                                (cwk_ch.sources | (1u << line)));
   double direct;
   double crosstalk = 0.0;
   double quantization = 0.0;
@@ -751,9 +843,12 @@ double cwk_chan_residual_db(int source, int line, int tone) {
     row_coef[column] = column == line ? 1.0
                        : pair ? cwk_chan_image_coef(source, tone, line, column)
                               : 0.0;
-    feq[column] = source == CWK_CHAN_DOUBLE
-                      ? cwk_ch.feq_exact[tone * CWK_LINES + column]
-                      : cwk_chan_tap_value(cwk_ch.taps[tone * CWK_LINES + column]);
+    feq[column] =
+        source == CWK_CHAN_DOUBLE
+            ? cwk_ch.feq_double[tone * CWK_LINES + column]
+        : source == CWK_CHAN_DESIGN
+            ? cwk_chan_tap_value(cwk_ch.taps_design[tone * CWK_LINES + column])
+            : cwk_chan_tap_value(cwk_ch.taps[tone * CWK_LINES + column]);
   }
 
   /* R = (I + C) diag(F) H */
@@ -863,6 +958,9 @@ void cwk_chan_dbl_config_from_model(void) {
   cwk_ch.clip_track = (int)cwk_m.clip_track;
   cwk_ch.clip_join = (int)cwk_m.clip_join;
   cwk_ch.gate = cwk_m.gate;
+  cwk_ch.feq_track = cwk_m.feq_track_en;
+  cwk_ch.feq_mu_shift = (int)((cwk_m.update_ctrl >> CWK_VCE_FEQ_MU_SHIFT_SHIFT) &
+                              CWK_VCE_UPDATE_SHIFT_MASK);
   for (group = 0; group < CWK_CHAN_GROUPS; group++) {
     cwk_ch.scales[group] =
         (uint8_t)cwk_tone_scale(group * CWK_TONES_PER_SCALE);
@@ -875,7 +973,7 @@ static void cwk_chan_gate_restart(void) {
   int line;
 
   for (line = 0; line < CWK_LINES; line++) {
-    cwk_ch.gate_avg[line] = 0.0;
+    cwk_ch.gate_avg[line] = 0;
     cwk_ch.gate_seed_min[line] = 0.0;
     cwk_ch.gate_seed_count[line] = 0;
     cwk_ch.gate_seeded[line] = 0;
@@ -892,6 +990,9 @@ void cwk_chan_dbl_reset(int start) {
   memset(cwk_ch.coef, 0, cells * sizeof(cwk_cplx_t));
   memset(cwk_ch.join_sum, 0, cells * sizeof(cwk_cplx_t));
   memset(cwk_ch.join_record, 0, sizeof cwk_ch.join_record);
+  cwk_ch.batch_running = 0;
+  memcpy(cwk_ch.feq_double, cwk_ch.feq_exact,
+         (size_t)cwk_ch.tones * CWK_LINES * sizeof(cwk_cplx_t));
   memset(cwk_ch.power_valid, 0, sizeof cwk_ch.power_valid);
   cwk_chan_gate_restart();
   cwk_ch.gate_prev_valid = 0;
@@ -934,7 +1035,18 @@ static cwk_cplx_t cwk_chan_saturate(cwk_cplx_t value, int scale) {
   return re + I * im;
 }
 
-/* Impulse gate in floating point, with the quarter-step log of the model */
+/* Quarter-step log of a floating-point energy, as the monitor takes it */
+static int cwk_chan_gate_log(double energy) {
+  if (energy < 1.0) {
+    return 0;
+  }
+  if (energy >= 18446744073709549568.0) {
+    return cwk_gate_log(~0ull);
+  }
+  return cwk_gate_log((uint64_t)energy);
+}
+
+/* Impulse gate on the run's own energies, with the rule of the model */
 static uint16_t cwk_chan_gate(uint16_t rows) {
   int margin = (int)(cwk_ch.gate & CWK_VCE_GATE_MARGIN_MASK);
   int persist = (int)((cwk_ch.gate >> CWK_VCE_GATE_PERSIST_SHIFT) &
@@ -944,6 +1056,7 @@ static uint16_t cwk_chan_gate(uint16_t rows) {
 
   for (line = 0; line < cwk_ch.lines; line++) {
     double energy = cwk_ch.energy[line];
+    int level = 8 * cwk_chan_gate_log(energy);
 
     if (!(rows & (1u << line))) {
       continue;
@@ -954,25 +1067,142 @@ static uint16_t cwk_chan_gate(uint16_t rows) {
         cwk_ch.gate_seed_min[line] = energy;
       }
       if (++cwk_ch.gate_seed_count[line] == 3) {
-        cwk_ch.gate_avg[line] = cwk_ch.gate_seed_min[line];
+        cwk_ch.gate_avg[line] = 8 * cwk_chan_gate_log(cwk_ch.gate_seed_min[line]);
         cwk_ch.gate_seeded[line] = 1;
         cwk_ch.gate_run[line] = 0;
       }
       continue;
     }
-    if (cwk_gate_log((uint64_t)energy) >
-        cwk_gate_log((uint64_t)cwk_ch.gate_avg[line]) + margin) {
+    if (level > cwk_ch.gate_avg[line] + 8 * margin) {
       if (++cwk_ch.gate_run[line] >= persist) {
-        cwk_ch.gate_avg[line] = energy;
+        cwk_ch.gate_avg[line] = level;
         cwk_ch.gate_run[line] = 0;
       }
       continue;
     }
     cwk_ch.gate_run[line] = 0;
-    cwk_ch.gate_avg[line] += (energy - cwk_ch.gate_avg[line]) / 8.0;
+    cwk_ch.gate_avg[line] +=
+        (int)cwk_floor_shift(level - cwk_ch.gate_avg[line], 3);
     accepted |= (uint16_t)(1u << line);
   }
   return accepted;
+}
+
+/* Tracking, FEQ tracking and the joining estimator of one accepted sync
+   symbol, on the stored errors */
+static void cwk_chan_dbl_update(int walsh, uint16_t eff, uint16_t join,
+                                uint16_t accepted) {
+  uint16_t rows = eff | join;
+  uint16_t contributing = 0;
+  uint16_t completing = 0;
+  uint16_t stale = 0;
+  int completes = join != 0;
+  int tone;
+  int row;
+  int column;
+
+  /* rows of the joining estimator, and whether the batch completes */
+  for (row = 0; join != 0 && row < cwk_ch.lines; row++) {
+    uint16_t record = cwk_ch.join_record[row];
+
+    if ((accepted & rows & (1u << row)) && !(record & (1u << walsh))) {
+      contributing |= (uint16_t)(1u << row);
+      record |= (uint16_t)(1u << walsh);
+      completing |= record == 0xFFFFu ? (uint16_t)(1u << row) : 0u;
+    }
+    if ((rows & (1u << row)) && record != 0xFFFFu) {
+      completes = 0;
+    }
+  }
+  for (row = 0; completes && row < cwk_ch.lines; row++) {
+    uint16_t record = cwk_ch.join_record[row];
+
+    if (!(rows & (1u << row)) && record != 0 && record != 0xFFFFu) {
+      stale |= (uint16_t)(1u << row);
+    }
+  }
+
+  for (row = 0; row < cwk_ch.lines; row++) {
+    double power = cwk_ch.power[row] >= 4294967295.0 ? 4294967295.0
+                                                      : floor(cwk_ch.power[row]);
+    int exponent = 1 - cwk_ch.step_exp[row] - cwk_lead((uint32_t)power) / 2 -
+                   (join != 0 ? cwk_ch.batch_shift : 0);
+    int tracked = (accepted & eff & (1u << row)) != 0;
+
+    for (tone = 0; tone < cwk_ch.tones; tone++) {
+      cwk_cplx_t error = cwk_ch.residual_error[tone * CWK_LINES + row];
+      cwk_cplx_t clipped = cwk_chan_clip(error, cwk_ch.clip_track);
+
+      for (column = 0; column < cwk_ch.lines; column++) {
+        size_t index = cwk_chan_index(tone, row, column);
+        int sign = cwk_walsh(column, walsh);
+        int joining_entry = (join & (1u << row)) || (join & (1u << column));
+
+        if (column == row) {
+          continue;
+        }
+        if (tracked && (eff & (1u << column))) {
+          cwk_cplx_t next = cwk_ch.coef[index];
+
+          if (cwk_ch.leak_shift > 0) {
+            next -= ldexp(1.0, -cwk_ch.leak_shift) * next;
+          }
+          next -= ldexp((double)sign, exponent) * clipped;
+          cwk_ch.coef[index] = cwk_chan_saturate(next, cwk_chan_scale(tone));
+        }
+        if ((contributing & (1u << row)) && joining_entry) {
+          cwk_ch.join_sum[index] += (double)sign * error;
+          if (completing & (1u << row)) {
+            cwk_ch.coef[index] = cwk_chan_saturate(
+                -ldexp(1.0, -(5 + cwk_ch.pilot_shift)) * cwk_ch.join_sum[index],
+                cwk_chan_scale(tone));
+            cwk_ch.join_sum[index] = 0.0;
+          }
+        }
+        if ((stale & (1u << row)) && (join & (1u << column))) {
+          cwk_ch.coef[index] = 0.0;
+          cwk_ch.join_sum[index] = 0.0;
+        }
+      }
+
+      /* F <- F - F w_i(k) r_i 2^-(PILOT_SHIFT + 1 + FEQ_MU_SHIFT) */
+      if (cwk_ch.feq_track && tracked) {
+        cwk_cplx_t *feq = &cwk_ch.feq_double[tone * CWK_LINES + row];
+
+        *feq -= *feq * (double)cwk_walsh(row, walsh) * error *
+                ldexp(1.0, -(cwk_ch.pilot_shift + 1 + cwk_ch.feq_mu_shift));
+      }
+    }
+  }
+  for (row = 0; row < cwk_ch.lines; row++) {
+    if (contributing & (1u << row)) {
+      cwk_ch.join_record[row] |= (uint16_t)(1u << walsh);
+    }
+  }
+}
+
+/* Rows and columns of lines that left a batch, as the next pass clears them */
+void cwk_chan_dbl_clear(int line_mask) {
+  int tone;
+  int row;
+  int column;
+
+  for (tone = 0; cwk_ch.ready && tone < cwk_ch.tones; tone++) {
+    for (row = 0; row < cwk_ch.lines; row++) {
+      for (column = 0; column < cwk_ch.lines; column++) {
+        if (row != column &&
+            ((line_mask >> row) & 1 || (line_mask >> column) & 1)) {
+          cwk_ch.coef[cwk_chan_index(tone, row, column)] = 0.0;
+          cwk_ch.join_sum[cwk_chan_index(tone, row, column)] = 0.0;
+        }
+      }
+    }
+  }
+  for (row = 0; row < cwk_ch.lines; row++) {
+    if ((line_mask >> row) & 1) {
+      cwk_ch.join_record[row] = 0;
+    }
+  }
 }
 
 /* One sync symbol: errors, power estimate, verdict and the update of every
@@ -1005,7 +1235,7 @@ int cwk_chan_dbl_sync(int symbol, int effective, int joining, int overrun) {
 
     cwk_chan_received(symbol, tone, 1, walsh, x);
     for (row = 0; row < cwk_ch.lines; row++) {
-      z[row] = x[row] * cwk_ch.feq_exact[tone * CWK_LINES + row];
+      z[row] = x[row] * cwk_ch.feq_double[tone * CWK_LINES + row];
     }
     for (row = 0; row < cwk_ch.lines; row++) {
       cwk_cplx_t y = z[row];
@@ -1047,73 +1277,26 @@ int cwk_chan_dbl_sync(int symbol, int effective, int joining, int overrun) {
   cwk_ch.gate_prev_valid = 1;
   cwk_ch.gate_prev_effective = eff;
   cwk_ch.gate_prev_joining = join;
+  if (join != 0 && !cwk_ch.batch_running) {
+    memset(cwk_ch.join_record, 0, sizeof cwk_ch.join_record);
+    memset(cwk_ch.join_sum, 0,
+           (size_t)cwk_ch.tones * CWK_LINES * CWK_LINES * sizeof(cwk_cplx_t));
+  }
+  cwk_ch.batch_running = join != 0;
   if (overrun) {
     return 0;
   }
   accepted = cwk_chan_gate(rows);
-  if (join == 0) {
-    memset(cwk_ch.join_record, 0, sizeof cwk_ch.join_record);
-  }
-
-  /* tracking: C <- C - C / 2^LEAK - w_j(k) clip(r_i) 2^(n - 15 - s) */
-  for (row = 0; row < cwk_ch.lines; row++) {
-    double power = cwk_ch.power[row] >= 4294967295.0 ? 4294967295.0
-                                                      : floor(cwk_ch.power[row]);
-    int exponent = 1 - cwk_ch.step_exp[row] - cwk_lead((uint32_t)power) / 2 -
-                   (join != 0 ? cwk_ch.batch_shift : 0);
-    int fresh = join != 0 && !(cwk_ch.join_record[row] & (1u << walsh));
-
-    if (!(accepted & (1u << row))) {
-      continue;
-    }
-    for (tone = 0; tone < cwk_ch.tones; tone++) {
-      cwk_cplx_t error = cwk_ch.residual_error[tone * CWK_LINES + row];
-      cwk_cplx_t tracked = cwk_chan_clip(error, cwk_ch.clip_track);
-
-      for (column = 0; column < cwk_ch.lines; column++) {
-        size_t index = cwk_chan_index(tone, row, column);
-        int sign = cwk_walsh(column, walsh);
-
-        if (column == row) {
-          continue;
-        }
-        if ((eff & (1u << row)) && (eff & (1u << column))) {
-          cwk_cplx_t next = cwk_ch.coef[index];
-
-          if (cwk_ch.leak_shift > 0) {
-            next -= ldexp(1.0, -cwk_ch.leak_shift) * next;
-          }
-          next -= ldexp((double)sign, exponent) * tracked;
-          cwk_ch.coef[index] = cwk_chan_saturate(next, cwk_chan_scale(tone));
-        } else if (fresh && (rows & (1u << column)) &&
-                   ((join & (1u << row)) || (join & (1u << column)))) {
-          cwk_ch.join_sum[index] += (double)sign * error;
-        }
-      }
-    }
-    if (fresh) {
-      cwk_ch.join_record[row] |= (uint16_t)(1u << walsh);
-    }
-
-    /* a completed record writes the row's joining entries */
-    if (fresh && cwk_ch.join_record[row] == 0xFFFFu) {
-      for (tone = 0; tone < cwk_ch.tones; tone++) {
-        for (column = 0; column < cwk_ch.lines; column++) {
-          size_t index = cwk_chan_index(tone, row, column);
-
-          if (column == row || !(rows & (1u << column)) ||
-              !((join & (1u << row)) || (join & (1u << column)))) {
-            continue;
-          }
-          cwk_ch.coef[index] = cwk_chan_saturate(
-              -ldexp(1.0, -(5 + cwk_ch.pilot_shift)) * cwk_ch.join_sum[index],
-              cwk_chan_scale(tone));
-          cwk_ch.join_sum[index] = 0.0;
-        }
-      }
-    }
-  }
+  cwk_chan_dbl_update(walsh, eff, join, accepted);
   return accepted;
+}
+
+int cwk_chan_dbl_tap(int line, int tone) {
+  if (!cwk_ch.ready || line < 0 || line >= cwk_ch.lines || tone < 0 ||
+      tone >= cwk_ch.tones) {
+    return 0;
+  }
+  return (int)cwk_chan_tap_word(cwk_ch.feq_double[tone * CWK_LINES + line]);
 }
 
 int cwk_chan_dbl_coef(int i, int j, int tone, int scale) {

@@ -149,3 +149,18 @@ int cwk_model_error_count(void) {
 const char *cwk_model_last_error(void) {
   return cwk_m.last_error;
 }
+
+int cwk_model_join_record(int line) {
+  if (line < 0 || line >= CWK_LINES) {
+    return 0;
+  }
+  return cwk_m.join_record[line];
+}
+
+int cwk_model_clear_set(void) {
+  return cwk_m.clear_set;
+}
+
+int cwk_model_batch_runs(void) {
+  return cwk_batch_runs();
+}

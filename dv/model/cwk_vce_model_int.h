@@ -29,6 +29,39 @@ extern "C" {
 #define CWK_STATS_STEP (CWK_VCE_LINE_STATS(1) - CWK_VCE_LINE_STATS(0))
 
 /* ----------------------------------------------------------------------------
+ * Readings of the specification where it leaves a case open
+ * ----------------------------------------------------------------------------
+ * Each value is the reading the model takes; 1 selects the first wording. */
+
+/* A JOIN that is pending but not yet at its boundary does not count as a
+   running batch, so a second JOIN before that boundary joins the same batch
+   and a REJOIN beside it is legal. */
+#define CWK_OPEN_PENDING_JOIN_IS_BATCH      0
+
+/* LEAVE is legal for a JOINING line, which goes to IDLE and to the clear set
+   (Join Batches and Row Clears), although the command table lists ACTIVE. */
+#define CWK_OPEN_LEAVE_FROM_JOINING         1
+
+/* A JOINING line found collapsed goes to IDLE without LEAVE_DISORDER, which
+   the event table gives for ACTIVE lines only. */
+#define CWK_OPEN_DISORDER_EVENT_FOR_JOINING 0
+
+/* Without the joining estimator, a JOIN's lines becoming ACTIVE after their
+   clear raise JOIN_DONE as a batch does. */
+#define CWK_OPEN_JOIN_DONE_WITHOUT_ESTIMATOR 1
+
+/* A line waiting in the clear set shows no LINE_PENDING bit. */
+#define CWK_OPEN_CLEAR_SET_IS_PENDING       0
+
+/* FEQ tracking moves the taps whether FEQ_EN is set or not. */
+#define CWK_OPEN_FEQ_TRACK_NEEDS_FEQ_EN     0
+
+/* At a boundary the pending commands act before a finished batch or a
+   cleared JOIN becomes ACTIVE, so a LEAVE checked against JOINING sends the
+   line to IDLE. */
+#define CWK_OPEN_COMMANDS_BEFORE_ACTIVATION 1
+
+/* ----------------------------------------------------------------------------
  * Expected egress beats
  * ---------------------------------------------------------------------------- */
 typedef struct {
@@ -80,6 +113,7 @@ typedef struct {
   int      batch_shift;
   int      leak_shift;
   int      clip_track;
+  int      feq_mu_shift;
   uint8_t  scales[CWK_SCALE_GROUPS];
   /* sums of the error former */
   uint64_t energy[CWK_LINES];
@@ -159,8 +193,8 @@ typedef struct {
   uint32_t gated_count[CWK_LINES];
   uint32_t collapse_count[CWK_LINES];
 
-  /* impulse gate */
-  uint64_t gate_avg[CWK_LINES];
+  /* impulse gate, averages in 1/32 log2 steps */
+  int      gate_avg[CWK_LINES];
   uint64_t gate_seed_min[CWK_LINES];
   int      gate_seed_count[CWK_LINES];
   int      gate_seeded[CWK_LINES];
@@ -178,6 +212,15 @@ typedef struct {
   uint16_t effective;
   int      pend_state_op[CWK_LINES];  /* -1 none */
   int      pend_mask_op[CWK_LINES];   /* -1 none */
+
+  /* join batch, Walsh records and row clears */
+  uint16_t join_record[CWK_LINES];
+  uint16_t clear_set;          /* rows and columns the next pass zeroes */
+  uint16_t clear_join;         /* of those, lines a JOIN makes ACTIVE */
+  uint16_t pass_clear;         /* lines the pending pass zeroes */
+  int      pass_completes;     /* the pending pass completes the batch */
+  uint16_t activate_next;      /* lines ACTIVE at the next boundary */
+  int      batch_done;         /* the batch is ACTIVE at the next boundary */
 
   /* epochs and passes */
   int epoch;                   /* unbounded */
@@ -276,6 +319,8 @@ cwk_image_t *cwk_image(int epoch);
 cwk_image_t *cwk_image_new(int epoch, int base);
 cwk_sym_t   *cwk_sym(unsigned serial);
 void         cwk_boundary_commands(void);
+int          cwk_batch_runs(void);
+void         cwk_line_departs(int line);
 void         cwk_apply_host_write(int ram, uint32_t addr, const uint32_t *word);
 void         cwk_zero_fill(uint32_t from, uint32_t to);
 int          cwk_queue_has_sync(void);
@@ -292,6 +337,7 @@ void cwk_gate_reset(void);
 int  cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
                      int32_t *y_im, uint32_t *data);
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted);
+void cwk_pass_start(cwk_sym_t *sym, uint16_t accepted);
 void cwk_lfsr_pilot(uint32_t *state, int *q_re, int *q_im);
 
 /* Tap and coefficient fields */

@@ -16,20 +16,34 @@ static int cwk_cmd_is_mask(int op) {
   return op == CWK_VCE_OP_MASK || op == CWK_VCE_OP_UNMASK;
 }
 
-static int cwk_batch_runs(void) {
+/* A batch runs from the boundary of its JOIN until it becomes ACTIVE */
+int cwk_batch_runs(void) {
   int line;
 
   for (line = 0; line < cwk_m.num_lines; line++) {
-    if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING ||
-        cwk_m.pend_state_op[line] == CWK_VCE_OP_JOIN) {
+    if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
+      return 1;
+    }
+    if (CWK_OPEN_PENDING_JOIN_IS_BATCH && cwk_m.join_en &&
+        cwk_m.pend_state_op[line] == (int)CWK_VCE_OP_JOIN) {
       return 1;
     }
   }
   return 0;
 }
 
+/* A JOINING line that leaves or collapses goes to IDLE, and its row and
+   column are cleared by the next pass */
+void cwk_line_departs(int line) {
+  cwk_m.line_state[line] = CWK_VCE_LINE_IDLE;
+  cwk_m.clear_set |= (uint16_t)(1u << line);
+}
+
 static int cwk_cmd_legal(int op, int line) {
   int state = cwk_m.line_state[line];
+  int idle_or_frozen =
+      state == CWK_VCE_LINE_IDLE || state == CWK_VCE_LINE_FROZEN;
+  int clearing = (cwk_m.clear_set >> line) & 1u;
 
   if (cwk_cmd_is_mask(op)) {
     return cwk_m.pend_mask_op[line] < 0;
@@ -39,13 +53,13 @@ static int cwk_cmd_legal(int op, int line) {
   }
   switch (op) {
     case CWK_VCE_OP_JOIN:
-      /* the joining estimator is not built in this release */
-      return 0;
-    case CWK_VCE_OP_REJOIN:
-      return (state == CWK_VCE_LINE_IDLE || state == CWK_VCE_LINE_FROZEN) &&
+      return idle_or_frozen && !clearing && (cwk_m.ctrl & CWK_VCE_CTRL_FEQ_EN) &&
              !cwk_batch_runs();
+    case CWK_VCE_OP_REJOIN:
+      return idle_or_frozen && !clearing && !cwk_batch_runs();
     case CWK_VCE_OP_LEAVE:
-      return state == CWK_VCE_LINE_ACTIVE;
+      return state == CWK_VCE_LINE_ACTIVE ||
+             (CWK_OPEN_LEAVE_FROM_JOINING && state == CWK_VCE_LINE_JOINING);
     default:
       return 0;
   }
@@ -74,30 +88,82 @@ static void cwk_line_command(uint32_t data) {
   }
 }
 
-void cwk_boundary_commands(void) {
+/* A finished batch, and lines whose JOIN clear has ended, become ACTIVE */
+static void cwk_boundary_activate(void) {
+  uint16_t activated = 0;
+  int line;
+
+  for (line = 0; line < cwk_m.num_lines; line++) {
+    uint16_t bit = (uint16_t)(1u << line);
+
+    if (cwk_m.batch_done && cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
+      cwk_m.line_state[line] = CWK_VCE_LINE_ACTIVE;
+      activated |= bit;
+    }
+    if (cwk_m.activate_next & bit) {
+      cwk_m.line_state[line] = CWK_VCE_LINE_ACTIVE;
+      if (CWK_OPEN_JOIN_DONE_WITHOUT_ESTIMATOR) {
+        activated |= bit;
+      }
+    }
+  }
+  if (activated != 0) {
+    cwk_m.event_status |= CWK_VCE_EVENT_JOIN_DONE;
+  }
+  cwk_m.batch_done = 0;
+  cwk_m.activate_next = 0;
+}
+
+static void cwk_boundary_pending(void) {
+  int batch_before = cwk_batch_runs();
   int line;
 
   for (line = 0; line < CWK_LINES; line++) {
+    uint16_t bit = (uint16_t)(1u << line);
+
     switch (cwk_m.pend_state_op[line]) {
       case CWK_VCE_OP_JOIN:
-        cwk_m.line_state[line] = CWK_VCE_LINE_JOINING;
+        if (cwk_m.join_en) {
+          if (!batch_before) {
+            memset(cwk_m.join_record, 0, sizeof cwk_m.join_record);
+            batch_before = 1;
+          }
+          cwk_m.line_state[line] = CWK_VCE_LINE_JOINING;
+        } else {
+          cwk_m.clear_set |= bit;
+          cwk_m.clear_join |= bit;
+        }
         break;
       case CWK_VCE_OP_REJOIN:
         cwk_m.line_state[line] = CWK_VCE_LINE_ACTIVE;
         break;
       case CWK_VCE_OP_LEAVE:
-        cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+        if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
+          cwk_line_departs(line);
+        } else {
+          cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+        }
         break;
       default:
         break;
     }
     if (cwk_m.pend_mask_op[line] == CWK_VCE_OP_MASK) {
-      cwk_m.line_mask |= (uint16_t)(1u << line);
+      cwk_m.line_mask |= bit;
     } else if (cwk_m.pend_mask_op[line] == CWK_VCE_OP_UNMASK) {
-      cwk_m.line_mask &= (uint16_t)~(1u << line);
+      cwk_m.line_mask &= (uint16_t)~bit;
     }
     cwk_m.pend_state_op[line] = -1;
     cwk_m.pend_mask_op[line] = -1;
+  }
+}
+
+void cwk_boundary_commands(void) {
+  if (CWK_OPEN_COMMANDS_BEFORE_ACTIVATION) {
+    cwk_boundary_pending();
+    cwk_boundary_activate();
+  } else {
+    cwk_boundary_activate();
+    cwk_boundary_pending();
   }
 }
 
@@ -520,7 +586,7 @@ static uint32_t cwk_line_stat(int line, uint32_t offset, uint32_t *mask) {
       return cwk_m.energy_last[line];
     case CWK_VCE_STATS_ENERGY_AVG:
       *mask = unsure ? 0 : 0xFFFFFFFFu;
-      return (uint32_t)(cwk_m.gate_avg[line] >> 16);
+      return (uint32_t)cwk_m.gate_avg[line] & 0x7FFu;
     case CWK_VCE_STATS_GATED_COUNT:
       *mask = unsure ? 0 : 0xFFFFFFFFu;
       return cwk_m.gated_count[line];
@@ -575,6 +641,12 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       if (cwk_m.host_unconfirmed) {
         *mask &= ~CWK_VCE_STATUS_HOST_BUSY;
       }
+      if (cwk_batch_runs()) {
+        value |= CWK_VCE_STATUS_JOIN_BATCH;
+      }
+      if (cwk_m.collapse_pending) {
+        *mask &= ~CWK_VCE_STATUS_JOIN_BATCH;
+      }
       break;
     case CWK_VCE_TONE_COUNT_CUR:
       value = cwk_m.tone_count_cur;
@@ -608,6 +680,9 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
     case CWK_VCE_LINE_PENDING:
       for (line = 0; line < CWK_LINES; line++) {
         if (cwk_m.pend_state_op[line] >= 0 || cwk_m.pend_mask_op[line] >= 0) {
+          value |= 1u << line;
+        }
+        if (CWK_OPEN_CLEAR_SET_IS_PENDING && (cwk_m.clear_join & (1u << line))) {
           value |= 1u << line;
         }
       }

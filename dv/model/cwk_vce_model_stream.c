@@ -239,6 +239,8 @@ static void cwk_end_symbol(void) {
     sym->batch_shift = (int)(cwk_m.update_ctrl & 0xFu);
     sym->leak_shift = (int)((cwk_m.update_ctrl >> 8) & 0xFu);
     sym->clip_track = (int)cwk_m.clip_track;
+    sym->feq_mu_shift = (int)((cwk_m.update_ctrl >> CWK_VCE_FEQ_MU_SHIFT_SHIFT) &
+                              CWK_VCE_UPDATE_SHIFT_MASK);
     for (group = 0; group < CWK_SCALE_GROUPS; group++) {
       sym->scales[group] = (uint8_t)cwk_tone_scale(group * CWK_TONES_PER_SCALE);
     }
@@ -257,6 +259,11 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   uint16_t active = 0;
   int line;
 
+  /* a pass stated to have ended before this sync symbol ends before its
+     boundary, so a batch it completed is ACTIVE from here */
+  if (fields->sync && cwk_m.overrun_mode == 0 && cwk_m.pass_pending) {
+    cwk_core_pass_done();
+  }
   cwk_boundary_commands();
   for (line = 0; line < cwk_m.num_lines; line++) {
     if (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE) {
@@ -304,11 +311,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   if (sym->sync) {
     int overrun = cwk_m.pass_pending;
 
-    if (cwk_m.overrun_mode == 0 && cwk_m.pass_pending) {
-      cwk_core_pass_done();
-      overrun = 0;
-      sym->epoch = cwk_m.epoch;
-    } else if (cwk_m.overrun_mode == 1 && !cwk_m.pass_pending) {
+    if (cwk_m.overrun_mode == 1 && !cwk_m.pass_pending) {
       cwk_core_error("overrun stated but no pass is pending");
     }
     if (overrun) {

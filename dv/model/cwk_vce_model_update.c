@@ -127,7 +127,8 @@ static void cwk_gate_sets(const cwk_sym_t *sym) {
   cwk_m.gate_prev_joining = sym->joining;
 }
 
-/* Impulse gate of one well-formed sync symbol without overrun */
+/* Impulse gate of one well-formed sync symbol without overrun, with the
+   average in 1/32 log2 steps */
 static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
   int margin = (int)((cwk_m.gate >> CWK_VCE_GATE_MARGIN_SHIFT) &
                      CWK_VCE_GATE_MARGIN_MASK);
@@ -138,6 +139,7 @@ static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
 
   for (line = 0; line < cwk_m.num_lines; line++) {
     uint64_t energy = sym->energy[line];
+    int level = 8 * cwk_gate_log(energy);
 
     if (!(rows & (1u << line))) {
       continue;
@@ -151,18 +153,18 @@ static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
       }
       cwk_m.gate_seed_count[line]++;
       if (cwk_m.gate_seed_count[line] == 3) {
-        cwk_m.gate_avg[line] = cwk_m.gate_seed_min[line];
+        cwk_m.gate_avg[line] = 8 * cwk_gate_log(cwk_m.gate_seed_min[line]);
         cwk_m.gate_seeded[line] = 1;
         cwk_m.gate_run[line] = 0;
       }
       continue;
     }
 
-    if (cwk_gate_log(energy) > cwk_gate_log(cwk_m.gate_avg[line]) + margin) {
+    if (level > cwk_m.gate_avg[line] + 8 * margin) {
       cwk_m.gated_count[line]++;
       cwk_m.gate_run[line]++;
       if (cwk_m.gate_run[line] >= persist) {
-        cwk_m.gate_avg[line] = energy;
+        cwk_m.gate_avg[line] = level;
         cwk_m.gate_run[line] = 0;
       }
       continue;
@@ -170,10 +172,8 @@ static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
 
     cwk_m.gate_run[line] = 0;
     accepted |= (uint16_t)(1u << line);
-    cwk_m.gate_avg[line] = (uint64_t)((int64_t)cwk_m.gate_avg[line] +
-                                      cwk_floor_shift((int64_t)energy -
-                                                      (int64_t)cwk_m.gate_avg[line],
-                                                      3));
+    cwk_m.gate_avg[line] +=
+        (int)cwk_floor_shift(level - cwk_m.gate_avg[line], 3);
   }
   return accepted;
 }
@@ -226,11 +226,7 @@ static void cwk_monitor_sync(cwk_sym_t *sym) {
       cwk_m.accepted_count[line]++;
     }
   }
-  if (sym->accepted != 0) {
-    cwk_m.pass_pending = 1;
-    cwk_m.pass_tones = sym->tone_count;
-    cwk_pass_run(sym, sym->accepted);
-  }
+  cwk_pass_start(sym, sym->accepted);
 }
 
 /* Collapse findings as the symbol's last beat is pushed */
@@ -251,6 +247,13 @@ static void cwk_collapse_find(cwk_sym_t *sym) {
       cwk_m.event_status |= CWK_VCE_EVENT_LEAVE_DISORDER;
       cwk_m.collapse_pending |= bit;
       sym->collapse_found |= bit;
+    } else if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
+      cwk_line_departs(line);
+      if (CWK_OPEN_DISORDER_EVENT_FOR_JOINING) {
+        cwk_m.event_status |= CWK_VCE_EVENT_LEAVE_DISORDER;
+      }
+      cwk_m.collapse_pending |= bit;
+      sym->collapse_found |= bit;
     }
   }
 }
@@ -259,7 +262,15 @@ void cwk_symbol_pushed(cwk_sym_t *sym) {
   size_t slot;
 
   cwk_collapse_find(sym);
-  if (!sym->sync || sym->malformed) {
+  if (!sym->sync) {
+    return;
+  }
+
+  /* a malformed sync symbol starts only a clear of the clear set */
+  if (sym->malformed) {
+    if (!sym->overrun) {
+      cwk_pass_start(sym, 0);
+    }
     return;
   }
   cwk_gate_sets(sym);
@@ -320,6 +331,16 @@ int cwk_core_pass_done(void) {
   cwk_m.epoch++;
   cwk_m.pass_count++;
   cwk_m.event_status |= CWK_VCE_EVENT_EPOCH;
+
+  /* batch and cleared lines act at the next boundary */
+  if (cwk_m.pass_completes) {
+    cwk_m.batch_done = 1;
+    cwk_m.pass_completes = 0;
+  }
+  cwk_m.clear_set &= (uint16_t)~cwk_m.pass_clear;
+  cwk_m.activate_next |= (uint16_t)(cwk_m.clear_join & cwk_m.pass_clear);
+  cwk_m.clear_join &= (uint16_t)~cwk_m.pass_clear;
+  cwk_m.pass_clear = 0;
   return 0;
 }
 
@@ -330,9 +351,154 @@ static int64_t cwk_step(int64_t u, int shift) {
   return cwk_round(u, -shift);
 }
 
+static uint32_t *cwk_entry(uint32_t *coef, int i, int j) {
+  return &coef[(uint32_t)cwk_m.pair_word[i][j] * CWK_WORD_U32];
+}
+
+static void cwk_error_get(int tone, int line, int *re, int *im) {
+  const uint32_t *word =
+      &cwk_m.error_buf[((uint32_t)tone * 4u + (uint32_t)(line / 4)) *
+                       CWK_WORD_U32];
+
+  cwk_word_get(word, line % 4, re, im);
+}
+
+/* ============================================================================
+ * Tracking step
+ * ============================================================================ */
+
+static void cwk_track_row(const cwk_sym_t *sym, uint32_t *coef, int tone,
+                          int i) {
+  int scale = sym->scales[tone / CWK_TONES_PER_SCALE];
+  int r_re;
+  int r_im;
+  int shift;
+  int j;
+
+  cwk_error_get(tone, i, &r_re, &r_im);
+  r_re = (int)cwk_clip(r_re, sym->clip_track);
+  r_im = (int)cwk_clip(r_im, sym->clip_track);
+  shift = 16 + scale - (int)sym->step_exp[i] -
+          cwk_lead(cwk_m.power_est[i]) / 2 -
+          (sym->batch ? sym->batch_shift : 0);
+
+  for (j = 0; j < cwk_m.num_lines; j++) {
+    uint32_t *word;
+    int c_re;
+    int c_im;
+    int64_t next_re;
+    int64_t next_im;
+
+    if (j == i || !(sym->effective & (1u << j))) {
+      continue;
+    }
+    word = cwk_entry(coef, i, j);
+    cwk_word_get(word, i % 4, &c_re, &c_im);
+    next_re = c_re - cwk_step((int64_t)cwk_walsh(j, sym->walsh) * r_re, shift);
+    next_im = c_im - cwk_step((int64_t)cwk_walsh(j, sym->walsh) * r_im, shift);
+    if (sym->leak_shift > 0) {
+      next_re -= cwk_floor_shift(c_re, sym->leak_shift);
+      next_im -= cwk_floor_shift(c_im, sym->leak_shift);
+    }
+    cwk_word_set(word, i % 4, (int)cwk_sat(next_re, 16, NULL),
+                 (int)cwk_sat(next_im, 16, NULL));
+  }
+}
+
+/* ============================================================================
+ * Joining estimator
+ * ============================================================================ */
+
+/* Estimate of a completed sum: the negated sum in coefficient units */
+static int cwk_join_estimate(int sum, int scale, int pilot_shift) {
+  int shift = 10 + scale - pilot_shift;
+
+  if (shift >= 0) {
+    return (int)cwk_sat(-(int64_t)sum * ((int64_t)1 << shift), 16, NULL);
+  }
+  return (int)cwk_sat(cwk_round(-(int64_t)sum, -shift), 16, NULL);
+}
+
+/* Modular sums of row i's joining entries, or their estimates when the
+   contribution completes the record */
+static void cwk_join_row(const cwk_sym_t *sym, uint32_t *coef, int tone,
+                         int i, int completing) {
+  int scale = sym->scales[tone / CWK_TONES_PER_SCALE];
+  int empty = cwk_m.join_record[i] == 0;
+  int r_re;
+  int r_im;
+  int j;
+
+  cwk_error_get(tone, i, &r_re, &r_im);
+  for (j = 0; j < cwk_m.num_lines; j++) {
+    uint32_t *word;
+    int sum_re = 0;
+    int sum_im = 0;
+    int sign;
+
+    if (j == i || !((sym->joining >> i) & 1u || (sym->joining >> j) & 1u)) {
+      continue;
+    }
+    word = cwk_entry(coef, i, j);
+    if (!empty) {
+      cwk_word_get(word, i % 4, &sum_re, &sum_im);
+    }
+    sign = cwk_walsh(j, sym->walsh);
+    sum_re = (int16_t)(uint16_t)(sum_re + sign * r_re);
+    sum_im = (int16_t)(uint16_t)(sum_im + sign * r_im);
+    if (completing) {
+      sum_re = cwk_join_estimate(sum_re, scale, sym->pilot_shift);
+      sum_im = cwk_join_estimate(sum_im, scale, sym->pilot_shift);
+    }
+    cwk_word_set(word, i % 4, sum_re, sum_im);
+  }
+}
+
+/* ============================================================================
+ * FEQ tracking
+ * ============================================================================ */
+
+static void cwk_feq_track(const cwk_sym_t *sym, uint32_t *taps, int tone,
+                          int i) {
+  uint32_t *word = &taps[((uint32_t)tone * 4u + (uint32_t)(i / 4)) *
+                         CWK_WORD_U32];
+  uint32_t tap = word[i % 4];
+  int64_t mant_re = cwk_sext(tap, 14);
+  int64_t mant_im = cwk_sext(tap >> 14, 14);
+  int shift = sym->pilot_shift + 1 + sym->feq_mu_shift;
+  int sign = cwk_walsh(i, sym->walsh);
+  int r_re;
+  int r_im;
+  int64_t u_re;
+  int64_t u_im;
+  int64_t next_re;
+  int64_t next_im;
+
+  cwk_error_get(tone, i, &r_re, &r_im);
+  u_re = (int64_t)sign * r_re;
+  u_im = (int64_t)sign * r_im;
+  next_re = mant_re - cwk_round(mant_re * u_re - mant_im * u_im, shift);
+  next_im = mant_im - cwk_round(mant_re * u_im + mant_im * u_re, shift);
+  next_re = cwk_sat(next_re, 14, NULL);
+  next_im = cwk_sat(next_im, 14, NULL);
+  word[i % 4] = ((uint32_t)next_re & 0x3FFFu) |
+                (((uint32_t)next_im & 0x3FFFu) << 14) | (tap & 0xF0000000u);
+}
+
+/* ============================================================================
+ * Update pass
+ * ============================================================================ */
+
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   cwk_image_t *image = cwk_image_new(sym->epoch + 1, sym->epoch);
-  uint16_t effective = sym->effective;
+  uint16_t rows = (uint16_t)(sym->effective | sym->joining);
+  uint16_t tracked = (uint16_t)(accepted & sym->effective);
+  uint16_t clear = cwk_m.pass_clear;
+  uint16_t contributing = 0;
+  uint16_t completing = 0;
+  uint16_t stale = 0;
+  uint16_t bit_k = (uint16_t)(1u << sym->walsh);
+  int completes = 0;
   int tone;
   int i;
   int j;
@@ -341,55 +507,84 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
     return;
   }
 
+  /* rows of the joining estimator, and whether the batch completes */
+  if (cwk_m.join_en && sym->batch && !sym->malformed) {
+    completes = 1;
+    for (i = 0; i < cwk_m.num_lines; i++) {
+      uint16_t record = cwk_m.join_record[i];
+
+      if ((accepted & rows & (1u << i)) && !(record & bit_k)) {
+        contributing |= (uint16_t)(1u << i);
+        record |= bit_k;
+        if (record == 0xFFFFu) {
+          completing |= (uint16_t)(1u << i);
+        }
+      }
+      if ((rows & (1u << i)) && record != 0xFFFFu) {
+        completes = 0;
+      }
+    }
+    for (i = 0; completes && i < cwk_m.num_lines; i++) {
+      uint16_t record = cwk_m.join_record[i];
+
+      if (!(rows & (1u << i)) && record != 0 && record != 0xFFFFu) {
+        stale |= (uint16_t)(1u << i);
+      }
+    }
+  }
+
   for (tone = 0; tone < sym->tone_count; tone++) {
-    int scale = sym->scales[tone / CWK_TONES_PER_SCALE];
     uint32_t *coef =
         &image->coef[(uint32_t)tone * (uint32_t)cwk_m.coef_stride * CWK_WORD_U32];
 
     for (i = 0; i < cwk_m.num_lines; i++) {
-      const uint32_t *error_word;
-      int r_re;
-      int r_im;
-      int shift;
-
-      if (!(accepted & effective & (1u << i))) {
-        continue;
+      if (tracked & (1u << i)) {
+        cwk_track_row(sym, coef, tone, i);
       }
-      error_word =
-          &cwk_m.error_buf[((uint32_t)tone * 4u + (uint32_t)(i / 4)) *
-                           CWK_WORD_U32];
-      cwk_word_get(error_word, i % 4, &r_re, &r_im);
-      r_re = (int)cwk_clip(r_re, sym->clip_track);
-      r_im = (int)cwk_clip(r_im, sym->clip_track);
-      shift = 16 + scale - (int)sym->step_exp[i] -
-              cwk_lead(cwk_m.power_est[i]) / 2 -
-              (sym->batch ? sym->batch_shift : 0);
+      if (contributing & (1u << i)) {
+        cwk_join_row(sym, coef, tone, i, (completing >> i) & 1u);
+      }
+      if (cwk_m.feq_track_en && (tracked & (1u << i)) &&
+          (CWK_OPEN_FEQ_TRACK_NEEDS_FEQ_EN == 0 || (cwk_m.ctrl & 1u))) {
+        cwk_feq_track(sym, image->tap, tone, i);
+      }
+    }
 
+    /* partial sums of rows that left the batch */
+    for (i = 0; i < cwk_m.num_lines; i++) {
       for (j = 0; j < cwk_m.num_lines; j++) {
-        uint32_t *word;
-        int c_re;
-        int c_im;
-        int64_t delta_re;
-        int64_t delta_im;
-        int64_t next_re;
-        int64_t next_im;
+        if (j != i && (stale & (1u << i)) && (sym->joining & (1u << j))) {
+          cwk_word_set(cwk_entry(coef, i, j), i % 4, 0, 0);
+        }
+      }
+    }
 
-        if (j == i || !(effective & (1u << j))) {
-          continue;
+    /* row and column clears */
+    for (i = 0; i < cwk_m.num_lines; i++) {
+      for (j = 0; j < cwk_m.num_lines; j++) {
+        if (j != i && ((clear >> i) & 1u || (clear >> j) & 1u)) {
+          cwk_word_set(cwk_entry(coef, i, j), i % 4, 0, 0);
         }
-        word = &coef[(uint32_t)cwk_m.pair_word[i][j] * CWK_WORD_U32];
-        cwk_word_get(word, i % 4, &c_re, &c_im);
-        delta_re = cwk_step((int64_t)cwk_walsh(j, sym->walsh) * r_re, shift);
-        delta_im = cwk_step((int64_t)cwk_walsh(j, sym->walsh) * r_im, shift);
-        next_re = c_re - delta_re;
-        next_im = c_im - delta_im;
-        if (sym->leak_shift > 0) {
-          next_re -= cwk_floor_shift(c_re, sym->leak_shift);
-          next_im -= cwk_floor_shift(c_im, sym->leak_shift);
-        }
-        cwk_word_set(word, i % 4, (int)cwk_sat(next_re, 16, NULL),
-                     (int)cwk_sat(next_im, 16, NULL));
       }
     }
   }
+
+  for (i = 0; i < cwk_m.num_lines; i++) {
+    if (contributing & (1u << i)) {
+      cwk_m.join_record[i] |= bit_k;
+    }
+  }
+  cwk_m.pass_completes = completes;
+}
+
+/* A sync symbol starts a pass when a row is accepted or the clear set is
+   not empty */
+void cwk_pass_start(cwk_sym_t *sym, uint16_t accepted) {
+  if (accepted == 0 && cwk_m.clear_set == 0) {
+    return;
+  }
+  cwk_m.pass_clear = cwk_m.clear_set;
+  cwk_m.pass_pending = 1;
+  cwk_m.pass_tones = sym->tone_count;
+  cwk_pass_run(sym, accepted);
 }

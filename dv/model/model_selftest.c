@@ -114,7 +114,7 @@ static void test_registers(void) {
   CHECK_EQ("seed byte", cwk_model_apb_write(0x024, 0x00000012, 0x1), 0);
   CHECK_EQ("seed merged", reg_read(0x024), 0x7FFF12);
 
-  /* JOIN is refused in this release, a second REJOIN before a boundary too */
+  /* JOIN is refused while FEQ_EN is 0, a second REJOIN before a boundary too */
   CHECK_EQ("join", cwk_model_apb_write(0x028, 0x00001, 0xF), 0);
   CHECK_EQ("cmd error", reg_read(0x040) & 2, 2);
   CHECK_EQ("w1c", cwk_model_apb_write(0x040, 2, 0xF), 0);
@@ -555,7 +555,8 @@ static void test_update(void) {
   }
 
   seed_gate(0, 0x3, 16, 1, x_re, x_im);
-  CHECK_EQ("seeded average", reg_read(0x200 + 0x04), reg_read(0x200));
+  /* 16 tones of (100 - qr)^2 + 1 lie in [2^17, 1.25 x 2^17), so L = 68 */
+  CHECK_EQ("seeded average", reg_read(0x200 + 0x04), 8 * 68);
   CHECK_EQ("accepted while seeding", reg_read(0x200 + 0x0C), 0);
   push_symbol(0, 1, 0x3, 16, 1, x_re, x_im);
   CHECK_EQ("pass pending", cwk_model_pass_pending(), 1);
@@ -850,6 +851,7 @@ int main(void) {
   test_energy();
   test_random_framing();
   test_monitor();
+  test_join();
   test_channel();
   printf("%d checks, %d failed, %d acceptance shortfalls\n", checks, failures,
          shortfalls);

@@ -150,5 +150,6 @@ extern int shortfalls;
 
 void test_monitor(void);
 void test_channel(void);
+void test_join(void);
 
 #endif

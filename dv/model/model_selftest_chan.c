@@ -19,8 +19,10 @@
  * Helpers
  * ============================================================================ */
 
-/* Model of RUN_LINES lines with the channel's taps, every line ACTIVE */
-static void model_setup(int seed, int start_ideal) {
+/* Model of RUN_LINES lines with the channel's taps and group scales; the
+   lines of rejoin are ACTIVE from the first boundary */
+static void model_setup_lines(int seed, int start_ideal, int scales,
+                              int rejoin) {
   int tone;
   int line;
   int group;
@@ -29,6 +31,7 @@ static void model_setup(int seed, int start_ideal) {
   CHECK_EQ("run period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
   CHECK_EQ("run tones", cwk_model_apb_write(0x010, RUN_TONES, 0xF), 0);
   CHECK_EQ("run feq", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  CHECK_EQ("run scales", cwk_model_apb_write(0x100, scales, 0xF), 0);
   for (group = 0; group < 4; group++) {
     CHECK_EQ("run step", cwk_model_apb_write(0x0C0 + 4 * group, 0x07070707, 0xF),
              0);
@@ -69,8 +72,14 @@ static void model_setup(int seed, int start_ideal) {
       }
     }
   }
-  CHECK_EQ("run rejoin", cwk_model_apb_write(0x028, 0x1FFFF, 0xF), 0);
+  if (rejoin != 0) {
+    CHECK_EQ("run rejoin", cwk_model_apb_write(0x028, 0x10000 | rejoin, 0xF), 0);
+  }
   cwk_chan_dbl_config_from_model();
+}
+
+static void model_setup(int seed, int start_ideal) {
+  model_setup_lines(seed, start_ideal, 0, 0xFFFF);
 }
 
 /* One symbol of channel beats into the model, drained; returns the largest
@@ -339,6 +348,10 @@ static run_result_t tracking_run(int impulses) {
 }
 
 static void test_chan_tracking(void) {
+  double before_leave[RUN_LINES];
+  double worst_change = -100.0;
+  int round;
+  int line;
   run_result_t clean = tracking_run(IMPULSES_NONE);
   run_result_t late;
   run_result_t always;
@@ -377,7 +390,13 @@ static void test_chan_tracking(void) {
   CHECK_SHORTFALL("impulse run against clean, dB",
                   always.mean_model - clean.mean_model, -1.0, 1.0);
 
-  /* a line that stops sending leaves in disorder on the next symbol */
+  /* a line that stops sending leaves in disorder on the next symbol, with
+     the impulses of the last run stopped */
+  cwk_chan_set_impulse(0, 0.0, 0.0);
+  CHECK_EQ("before leave image", cwk_chan_load_model_image(), 1);
+  for (line = 0; line < RUN_LINES; line++) {
+    before_leave[line] = cwk_chan_line_residual_db(CWK_CHAN_DESIGN, line);
+  }
   cwk_chan_set_silent(1 << 3);
   model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 17);
   CHECK_EQ("silent line frozen", cwk_model_line_state(3), 3);
@@ -385,6 +404,27 @@ static void test_chan_tracking(void) {
   CHECK_EQ("other lines stay", reg_read(0x02C), (int)(0xAAAAAAAAu ^ (1u << 6)));
   model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 18);
   CHECK_EQ("silent line masked next", cwk_model_effective(), 0xFFF7);
+
+  /* no other line degrades over the next 16 sync symbols */
+  for (round = 1; round <= 16; round++) {
+    model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES + 1 + round));
+  }
+  CHECK_EQ("after leave image", cwk_chan_load_model_image(), 1);
+  cwk_chan_set_effective(0xFFF7);
+  for (line = 0; line < RUN_LINES; line++) {
+    double change = cwk_chan_line_residual_db(CWK_CHAN_DESIGN, line) -
+                    before_leave[line];
+
+    if (line != 3 && change > worst_change) {
+      worst_change = change;
+    }
+  }
+  cwk_chan_set_effective(0xFFFF);
+  cwk_chan_set_silent(0);
+  printf("disorderly leave: largest change of another line %.2f dB\n",
+         worst_change);
+  CHECK_SHORTFALL("other lines after a disorderly leave, dB", worst_change,
+                  -100.0, 3.0);
 }
 
 /* ============================================================================
@@ -421,10 +461,213 @@ static void test_chan_join(void) {
               0.95, 1.0);
 }
 
+/* ============================================================================
+ * Join acceptance: estimate plus tracking, bit-accurate against double
+ * ============================================================================ */
+
+typedef struct {
+  double fraction_model;
+  double fraction_double;
+  double mean_model;
+  double mean_double;
+  double estimate_model;
+  double estimate_double;
+  double service_before;
+  double service_during;
+  int    join_rounds;
+  int    accepted_mismatch;
+} join_result_t;
+
+static uint16_t model_joining(void) {
+  uint16_t joining = 0;
+  int line;
+
+  for (line = 0; line < RUN_LINES; line++) {
+    if (cwk_model_line_state(line) == 1) {
+      joining |= (uint16_t)(1u << line);
+    }
+  }
+  return joining;
+}
+
+/* One sync symbol into the model and into the double run, with the sets of
+   the model's boundary */
+static void join_round(int round, join_result_t *result) {
+  uint32_t before = cwk_m.accepted_count[0];
+  int accepted;
+
+  model_symbol(16 * round);
+  accepted = cwk_chan_dbl_sync(16 * round, cwk_model_effective(),
+                               model_joining(), 0);
+  result->accepted_mismatch +=
+      ((accepted & 1) != 0) != (cwk_m.accepted_count[0] != before);
+}
+
+/* Residual of the in-service lines from the in-service lines only */
+static double service_residual(uint16_t service) {
+  double level;
+
+  CHECK_EQ("service image", cwk_chan_load_model_image(), 1);
+  cwk_chan_set_effective(service);
+  cwk_chan_set_sources(service);
+  level = cwk_chan_mean_residual_db(CWK_CHAN_DESIGN);
+  cwk_chan_set_sources(0xFFFF);
+  cwk_chan_set_effective(0xFFFF);
+  return level;
+}
+
+/* The lines of joiners join beside the others, which start from the ideal
+   coefficients and track first while the joiners are silent */
+static join_result_t join_run(const char *name, int seed, double fext_min,
+                              double fext_max, int scales, uint16_t joiners) {
+  uint16_t service = (uint16_t)(0xFFFFu & ~joiners);
+  join_result_t result;
+  int round = 1;
+  int limit;
+
+  memset(&result, 0, sizeof result);
+  cwk_chan_init(seed, RUN_LINES, RUN_TONES, fext_min, fext_max, -60.0,
+                RUN_AMPLITUDE);
+  if (scales == 0x7744) {
+    cwk_chan_set_band_fext(32, 32, -50.0, -45.0);
+  }
+  model_setup_lines(seed + 100, service != 0, scales, service);
+  cwk_chan_dbl_reset(service != 0 ? CWK_CHAN_IDEAL : 0);
+
+  /* in-service lines settle while the joiners are silent */
+  if (service != 0) {
+    cwk_chan_set_silent(joiners);
+    for (; round <= RUN_SEEDING + RUN_JOIN; round++) {
+      join_round(round, &result);
+    }
+    result.service_before = service_residual(service);
+    cwk_chan_set_silent(0);
+  }
+
+  /* the batch, until it becomes ACTIVE */
+  CHECK_EQ("acceptance join", cwk_model_apb_write(0x028, joiners, 0xF), 0);
+  CHECK_EQ("acceptance join refused", reg_read(0x040) & 0x2, 0);
+  limit = round + 2 * (RUN_SEEDING + RUN_JOIN);
+  while (round < limit && !cwk_m.batch_done) {
+    join_round(round++, &result);
+    result.join_rounds++;
+    if (service != 0 && !cwk_m.batch_done) {
+      result.service_during = service_residual(service);
+    }
+  }
+  CHECK_EQ("acceptance batch completes", cwk_m.batch_done, 1);
+  CHECK_EQ("acceptance image", cwk_chan_load_model_image(), 1);
+  result.estimate_model = cwk_chan_mean_residual_db(CWK_CHAN_DESIGN);
+  result.estimate_double = cwk_chan_mean_residual_db(CWK_CHAN_DOUBLE);
+
+  /* seeding after the sets change, then the tracking updates */
+  for (limit = round + RUN_SEEDING + RUN_UPDATES; round < limit; round++) {
+    join_round(round, &result);
+  }
+  CHECK_EQ("acceptance all effective", cwk_model_effective(), 0xFFFF);
+  CHECK_EQ("acceptance final image", cwk_chan_load_model_image(), 1);
+  result.fraction_model = cwk_chan_fraction_below(CWK_CHAN_DESIGN, 45.0);
+  result.fraction_double = cwk_chan_fraction_below(CWK_CHAN_DOUBLE, 45.0);
+  result.mean_model = cwk_chan_mean_residual_db(CWK_CHAN_DESIGN);
+  result.mean_double = cwk_chan_mean_residual_db(CWK_CHAN_DOUBLE);
+  printf("join %s: %d join symbols; estimate model %.2f dB, double %.2f dB; "
+         "after %d updates model %.1f %% at -45 dB, mean %.2f dB; double "
+         "%.1f %%, mean %.2f dB",
+         name, result.join_rounds, result.estimate_model,
+         result.estimate_double, RUN_UPDATES, 100.0 * result.fraction_model,
+         result.mean_model, 100.0 * result.fraction_double, result.mean_double);
+  if (service != 0) {
+    printf("; in service %.2f dB before, %.2f dB during", result.service_before,
+           result.service_during);
+  }
+  printf("\n");
+  return result;
+}
+
+/* Tracked taps: the double run's move from their exact start, and the
+   model's stay near them */
+static void tap_comparison(void) {
+  int moved = 0;
+  int worst = 0;
+  int line;
+  int tone;
+
+  for (line = 0; line < RUN_LINES; line++) {
+    for (tone = 0; tone < RUN_TONES; tone++) {
+      uint32_t exact = (uint32_t)cwk_chan_tap(line, tone);
+      uint32_t tracked = (uint32_t)cwk_chan_dbl_tap(line, tone);
+      svBitVecVal word[4];
+      uint32_t model;
+      int distance;
+
+      cwk_model_ram_read(1, tone * 4 + line / 4, word);
+      model = word[line % 4];
+      moved += tracked != exact;
+      distance = abs((int)cwk_sext(model, 14) - (int)cwk_sext(tracked, 14)) +
+                 abs((int)cwk_sext(model >> 14, 14) -
+                     (int)cwk_sext(tracked >> 14, 14));
+      if ((model >> 28) != (tracked >> 28)) {
+        distance = 100000;
+      }
+      worst = distance > worst ? distance : worst;
+    }
+  }
+  printf("tracked taps: %d of %d moved in double, model within %d LSB\n",
+         moved, RUN_LINES * RUN_TONES, worst);
+  CHECK_RANGE("double taps tracked", moved, RUN_LINES * RUN_TONES / 8,
+              RUN_LINES * RUN_TONES);
+  CHECK_RANGE("model taps near double", worst, 0, 8);
+}
+
+static void test_chan_join_acceptance(void) {
+  join_result_t all;
+  join_result_t beside;
+  join_result_t strong;
+
+  /* every line joins; tones 0 to 31 at scale 4 with FEXT -25 to -45 dB,
+     tones 32 to 63 at scale 7 with FEXT -45 to -50 dB */
+  all = join_run("of 16 lines, scales 4 and 7", 11, -45.0, -25.0, 0x7744,
+                 0xFFFF);
+  CHECK_RANGE("join takes seeding and one period", all.join_rounds,
+              RUN_SEEDING + RUN_JOIN, RUN_SEEDING + RUN_JOIN);
+  CHECK_RANGE("join estimate model within 1 dB of double",
+              all.estimate_model - all.estimate_double, -1.0, 1.0);
+  CHECK_RANGE("joined model within 1 dB of double",
+              all.mean_model - all.mean_double, -1.0, 1.0);
+  CHECK_EQ("joined verdicts agree", all.accepted_mismatch, 0);
+  CHECK_SHORTFALL("joined model share at -45 dB", all.fraction_model, 0.95,
+                  1.0);
+  tap_comparison();
+  CHECK_EQ("join acceptance errors", cwk_model_error_count(), 0);
+
+  /* two lines join beside fourteen in service, at scale 4 */
+  beside = join_run("of 2 lines beside 14", 12, -45.0, -25.0, 0x4444, 0xC000);
+  CHECK_RANGE("beside model within 1 dB of double",
+              beside.mean_model - beside.mean_double, -1.0, 1.0);
+  CHECK_EQ("beside verdicts agree", beside.accepted_mismatch, 0);
+  CHECK_SHORTFALL("beside model share at -45 dB", beside.fraction_model, 0.95,
+                  1.0);
+  CHECK_SHORTFALL("in-service residual during the join, dB",
+                  beside.service_during - beside.service_before, -1.0, 1.0);
+  CHECK_EQ("beside acceptance errors", cwk_model_error_count(), 0);
+
+  /* the same with every coupling at -25 dB */
+  strong = join_run("of 2 lines beside 14, all at -25 dB", 12, -25.0, -25.0,
+                    0x4444, 0xC000);
+  CHECK_RANGE("strong model within 1 dB of double",
+              strong.mean_model - strong.mean_double, -1.0, 1.0);
+  CHECK_SHORTFALL("strong model share at -45 dB", strong.fraction_model, 0.95,
+                  1.0);
+  CHECK_SHORTFALL("strong in-service residual during the join, dB",
+                  strong.service_during - strong.service_before, -1.0, 1.0);
+  CHECK_EQ("strong acceptance errors", cwk_model_error_count(), 0);
+}
+
 void test_channel(void) {
   test_chan_levels();
   test_chan_taps();
   test_chan_impulse_hits();
   test_chan_tracking();
   test_chan_join();
+  test_chan_join_acceptance();
 }

@@ -95,42 +95,53 @@ static void test_gate(void) {
 
   gate_setup(0x1);
 
-  /* seeding: 16 x 1024^2, 16 x 960^2, 16 x 1100^2; the lowest is kept */
+  /* seeding: 16 x 1024^2, 16 x 960^2, 16 x 1100^2 have L = 96, 95, 96; the
+     lowest energy is kept and A = 8 x 95 */
   CHECK_EQ("seed 1 no pass", gate_step(256, 1024), 0);
   CHECK_EQ("seed 1 average", reg_read(0x204), 0);
   CHECK_EQ("seed 2 no pass", gate_step(512, 960), 0);
   CHECK_EQ("seed 3 no pass", gate_step(768, 1100), 0);
-  CHECK_EQ("seeded average", reg_read(0x204), 14745600 >> 16);
+  CHECK_EQ("seeded average", reg_read(0x204), 760);
   CHECK_EQ("seeding accepted", reg_read(0x20C), 0);
   CHECK_EQ("seeding gated", reg_read(0x208), 0);
   CHECK_EQ("last energy", reg_read(0x200), 19360000 >> 16);
 
-  /* L = 96 against 95: accepted, A = 14745600 + 2031616 / 8 */
+  /* 8 L = 768 against 760 + 128: accepted, A = 760 + 8 / 8 */
   CHECK_EQ("accepted pass", gate_step(0, 1024), 1);
   CHECK_EQ("accepted count", reg_read(0x20C), 1);
-  CHECK_EQ("average moved", reg_read(0x204), 14999552 >> 16);
+  CHECK_EQ("average moved", reg_read(0x204), 761);
   CHECK_EQ("idle line never counted", reg_read(0x22C), 0);
 
-  /* L = 120 against 95 + 16: gated, no pass, A kept */
+  /* 8 L = 960 against 761 + 128: gated, no pass, A kept */
   CHECK_EQ("impulse no pass", gate_step(16, 8192), 0);
   CHECK_EQ("impulse gated", reg_read(0x208), 1);
-  CHECK_EQ("impulse average kept", reg_read(0x204), 14999552 >> 16);
+  CHECK_EQ("impulse average kept", reg_read(0x204), 761);
   CHECK_EQ("impulse energy", reg_read(0x200), (16 << 26) >> 16);
 
-  /* L = 111 is at the margin, not above it: accepted */
+  /* 8 L = 888 is one unit under the margin: accepted, A = 761 + 127 / 8 */
   CHECK_EQ("margin pass", gate_step(32, 4000), 1);
   CHECK_EQ("margin accepted", reg_read(0x20C), 2);
-  CHECK_EQ("margin average", reg_read(0x204), 45124608 >> 16);
+  CHECK_EQ("margin average", reg_read(0x204), 776);
 
   /* persistence 2: the second gated symbol takes its energy as average */
   CHECK_EQ("persist write", cwk_model_apb_write(0x0DC, 0x210, 0xF), 0);
   CHECK_EQ("persist first", gate_step(48, 30000), 0);
-  CHECK_EQ("persist average kept", reg_read(0x204), 45124608 >> 16);
+  CHECK_EQ("persist average kept", reg_read(0x204), 776);
   CHECK_EQ("persist second", gate_step(64, 30000), 0);
   CHECK_EQ("persist gated", reg_read(0x208), 3);
-  CHECK_EQ("persist average", reg_read(0x204), (int)((16ull * 900000000ull) >> 16));
+  CHECK_EQ("persist average", reg_read(0x204), 8 * 134);
   CHECK_EQ("after persist", gate_step(80, 30000), 1);
   CHECK_EQ("after persist accepted", reg_read(0x20C), 3);
+
+  /* 16 x 32000^2 has 8 L = 1080: at A + 8 MARGIN with margin 1 it is
+     accepted (A = 1073), above it with margin 0 it is gated */
+  CHECK_EQ("margin 1 write", cwk_model_apb_write(0x0DC, 0x201, 0xF), 0);
+  CHECK_EQ("at margin", gate_step(80, 32000), 1);
+  CHECK_EQ("at margin average", reg_read(0x204), 1073);
+  CHECK_EQ("margin 0 write", cwk_model_apb_write(0x0DC, 0x200, 0xF), 0);
+  CHECK_EQ("over margin", gate_step(80, 32000), 0);
+  CHECK_EQ("over margin gated", reg_read(0x208), 4);
+  CHECK_EQ("gate restore", cwk_model_apb_write(0x0DC, 0x210, 0xF), 0);
 
   /* an overrun sync symbol leaves the gate alone */
   error_re[0] = 8192;
@@ -140,8 +151,8 @@ static void test_gate(void) {
   CHECK_EQ("overran", reg_read(0x0A8), 1);
   CHECK_EQ("overrun drained", drain(), 0);
   cwk_model_pass_done();
-  CHECK_EQ("overrun not gated", reg_read(0x208), 3);
-  CHECK_EQ("overrun not accepted", reg_read(0x20C), 4);
+  CHECK_EQ("overrun not gated", reg_read(0x208), 4);
+  CHECK_EQ("overrun not accepted", reg_read(0x20C), 5);
 
   /* statistics read while a sync symbol is queued are not checkable */
   push_sync_error(128, 0xF, error_re, error_im);
@@ -160,7 +171,7 @@ static void test_gate(void) {
   CHECK_EQ("restart 3", gate_step(176, 1024), 0);
   CHECK_EQ("line 1 seeded too", reg_read(0x224), 0);
   CHECK_EQ("restart accepted", gate_step(192, 1024), 1);
-  CHECK_EQ("restart line 0 rows", reg_read(0x20C), 6);
+  CHECK_EQ("restart line 0 rows", reg_read(0x20C), 7);
   CHECK_EQ("restart line 1 rows", reg_read(0x22C), 1);
   CHECK_EQ("gate model errors", cwk_model_error_count(), 0);
 

@@ -1,0 +1,502 @@
+/* ============================================================================
+ * model_selftest_join.c : join batch, row clear and FEQ tracking checks
+ * ============================================================================ */
+
+#include "model_selftest.h"
+
+#include <string.h>
+
+#define JOIN_LINES 4
+#define OP_JOIN    0x00000
+#define OP_REJOIN  0x10000
+#define OP_LEAVE   0x20000
+#define OP_MASK    0x30000
+
+/* Sync-symbol crosstalk of line i as amplitude x w_m(k) q(t) for Walsh row
+   m, which need not be a line, plus a fixed error on every tone */
+static int pattern[JOIN_LINES][16];
+static int fixed_re[JOIN_LINES];
+static int fixed_im[JOIN_LINES];
+static unsigned silent_lines;
+static int join_tones;
+static int rotate_tone = -1;
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================ */
+
+static void push_pattern(int symbol, int sync) {
+  uint32_t state = cwk_m.pilot_seed;
+  int walsh = (symbol >> cwk_m.sync_log2) & 0xF;
+  int amplitude = 1 << cwk_m.pilot_shift;
+  int tone;
+
+  for (tone = 0; tone < join_tones; tone++) {
+    svBitVecVal data[4];
+    int q_re = 1;
+    int q_im = 1;
+    int line;
+
+    if (sync) {
+      cwk_lfsr_pilot(&state, &q_re, &q_im);
+    }
+    for (line = 0; line < JOIN_LINES; line++) {
+      int re = 1000;
+      int im = 0;
+      int row;
+
+      if (sync) {
+        re = amplitude * cwk_walsh(line, walsh) * q_re + fixed_re[line];
+        im = amplitude * cwk_walsh(line, walsh) * q_im + fixed_im[line];
+        for (row = 0; row < 16; row++) {
+          re += pattern[line][row] * cwk_walsh(row, walsh) * q_re;
+          im += pattern[line][row] * cwk_walsh(row, walsh) * q_im;
+        }
+      }
+      /* line 0 of rotate_tone has the tap j, so it is sent times -j */
+      if (line == 0 && tone == rotate_tone) {
+        int swap = re;
+
+        re = im;
+        im = -swap;
+      }
+      if (silent_lines & (1u << line)) {
+        re = 0;
+        im = 0;
+      }
+      set_sample(data, line, re, im);
+    }
+    push(symbol, sync, 0xF, tone, 0, tone == join_tones - 1, data);
+  }
+}
+
+/* One symbol, drained; returns whether a pass started */
+static int join_symbol(int symbol, int sync) {
+  int pending;
+
+  push_pattern(symbol, sync);
+  pending = cwk_model_pass_pending();
+  CHECK_EQ("join drained", drain(), 0);
+  return pending;
+}
+
+static void finish_pass(void) {
+  if (cwk_model_pass_pending()) {
+    cwk_model_pass_done();
+  }
+}
+
+/* Part of entry (i, j) on a tone, in image E (next 0) or E+1 (next 1) */
+static int entry(int i, int j, int tone, int next, int imaginary) {
+  svBitVecVal word[4];
+  int address = tone * cwk_m.coef_stride + cwk_m.pair_word[i][j];
+
+  if (next) {
+    if (!cwk_model_ram_read_next(0, address, word)) {
+      return 0x7FFFFFFF;
+    }
+  } else {
+    cwk_model_ram_read(0, address, word);
+  }
+  return imaginary ? sample_im(word, i % 4) : sample_re(word, i % 4);
+}
+
+static uint32_t tap_of(int line, int tone, int next) {
+  svBitVecVal word[4];
+
+  if (next) {
+    if (!cwk_model_ram_read_next(1, tone * 4, word)) {
+      return 0xFFFFFFFFu;
+    }
+  } else {
+    cwk_model_ram_read(1, tone * 4, word);
+  }
+  return word[line];
+}
+
+static void tap_set(int line, int tone, uint32_t tap) {
+  svBitVecVal word[4];
+
+  cwk_model_ram_read(1, tone * 4, word);
+  word[line] = tap;
+  cwk_model_ram_write(1, tone * 4, word);
+}
+
+static int command(int op, int lines) {
+  int error;
+
+  cwk_model_apb_write(0x040, 0xFF, 0xF);
+  CHECK_EQ("command write", cwk_model_apb_write(0x028, op | lines, 0xF), 0);
+  error = (reg_read(0x040) & 0x2) != 0;
+  cwk_model_apb_write(0x040, 0xFF, 0xF);
+  return error;
+}
+
+/* Four lines, unity taps, pilot shift 12, seed 1, group scales 2, 0, 7 */
+static void join_setup(int join_en, int feq_track, int tones, int zero_coef) {
+  svBitVecVal unity[4];
+  svBitVecVal zero[4] = {0, 0, 0, 0};
+  int tone;
+  int word;
+
+  cwk_model_init(JOIN_LINES, 64, join_en, feq_track, 51);
+  memset(pattern, 0, sizeof pattern);
+  memset(fixed_re, 0, sizeof fixed_re);
+  memset(fixed_im, 0, sizeof fixed_im);
+  silent_lines = 0;
+  rotate_tone = -1;
+  join_tones = tones;
+  CHECK_EQ("join period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
+  CHECK_EQ("join tones", cwk_model_apb_write(0x010, tones, 0xF), 0);
+  CHECK_EQ("join pilot", cwk_model_apb_write(0x020, 12, 0xF), 0);
+  CHECK_EQ("join seed", cwk_model_apb_write(0x024, 1, 0xF), 0);
+  CHECK_EQ("join collapse", cwk_model_apb_write(0x0E0, 0, 0xF), 0);
+  CHECK_EQ("join feq", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  CHECK_EQ("join scales", cwk_model_apb_write(0x100, 0x702, 0xF), 0);
+  for (word = 0; word < 4; word++) {
+    unity[word] = tap_word(4096, 0, 12);
+  }
+  for (tone = 0; tone < 64; tone++) {
+    cwk_model_ram_write(1, tone * 4, unity);
+    for (word = 0; zero_coef && word < cwk_m.coef_words; word++) {
+      cwk_model_ram_write(0, tone * cwk_m.coef_stride + word, zero);
+    }
+  }
+}
+
+/* ============================================================================
+ * Estimates, modular sums and batch completion
+ * ============================================================================ */
+
+/* Row 2 carries 250 w_0 + 2000 w_5, so with the w_5 = +1 indices first its
+   sum with line 0 runs to 8 x 4500 = 36000, which wraps, before it ends at
+   16 x 500 = 8000. Row 0 carries 5 w_2, row 3 carries 7 w_0. */
+static void test_join_estimate(void) {
+  static const int order[16] = {0, 2, 5, 7, 8, 10, 13, 15,
+                                1, 3, 4, 6, 9, 11, 12, 14};
+  static const int tones[3] = {0, 20, 40};
+  static const int c20[3] = {-8000, -2000, -32768};
+  static const int c02[3] = {-160, -40, -5120};
+  static const int c30[3] = {-224, -56, -7168};
+  int kept_10;
+  int n;
+  int g;
+
+  join_setup(1, 0, 48, 0);
+  pattern[0][2] = 5;
+  pattern[2][0] = 250;
+  pattern[2][5] = 2000;
+  pattern[3][0] = 7;
+  kept_10 = entry(1, 0, 0, 0, 0);
+
+  /* refusals before the batch */
+  CHECK_EQ("feq off", cwk_model_apb_write(0x008, 0, 0xF), 0);
+  CHECK_EQ("join without feq refused", command(OP_JOIN, 0x4), 1);
+  CHECK_EQ("nothing pending", reg_read(0x038), 0);
+  CHECK_EQ("feq on", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  CHECK_EQ("leave idle refused", command(OP_LEAVE, 0x2), 1);
+  CHECK_EQ("rejoin 0", command(OP_REJOIN, 0x1), 0);
+  CHECK_EQ("join 2", command(OP_JOIN, 0x4), 0);
+  CHECK_EQ("second join before boundary", command(OP_JOIN, 0x8), 0);
+  CHECK_EQ("join pending", reg_read(0x038), 0xD);
+  CHECK_EQ("no batch yet", reg_read(0x014) & 0x8, 0);
+
+  /* seeding after the batch starts */
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("join seeding", join_symbol(4096 + 16 * n, 1), 0);
+  }
+  CHECK_EQ("joining states", reg_read(0x02C), 0x52);
+  CHECK_EQ("batch status", reg_read(0x014) & 0x8, 0x8);
+  CHECK_EQ("effective during batch", cwk_model_effective(), 0x1);
+  CHECK_EQ("join during batch", command(OP_JOIN, 0x2), 1);
+  CHECK_EQ("rejoin during batch", command(OP_REJOIN, 0x2), 1);
+
+  for (n = 0; n < 16; n++) {
+    CHECK_EQ("join pass", join_symbol(8192 + 16 * order[n], 1), 1);
+    if (n == 7) {
+      CHECK_EQ("wrapped sum re", entry(2, 0, 0, 1, 0), 36000 - 65536);
+      CHECK_EQ("wrapped sum im", entry(2, 0, 0, 1, 1), 0);
+      CHECK_EQ("raw sum at scale 7", entry(2, 0, 40, 1, 0), 36000 - 65536);
+      CHECK_EQ("partial column sum", entry(0, 2, 0, 1, 0), 80);
+      CHECK_EQ("cancelled partial", entry(2, 1, 0, 1, 0), 0);
+      CHECK_EQ("record after 8", cwk_model_join_record(2), 0xA5A5);
+    }
+    if (n == 15) {
+      CHECK_EQ("batch until activation", reg_read(0x02C), 0x52);
+      for (g = 0; g < 3; g++) {
+        CHECK_EQ("estimate 2,0", entry(2, 0, tones[g], 1, 0), c20[g]);
+        CHECK_EQ("estimate 0,2", entry(0, 2, tones[g], 1, 0), c02[g]);
+        CHECK_EQ("estimate 3,0", entry(3, 0, tones[g], 1, 0), c30[g]);
+        CHECK_EQ("estimate 3,0 im", entry(3, 0, tones[g], 1, 1), 0);
+        CHECK_EQ("estimate 2,1", entry(2, 1, tones[g], 1, 0), 0);
+        CHECK_EQ("estimate 2,3", entry(2, 3, tones[g], 1, 0), 0);
+        CHECK_EQ("estimate 0,3", entry(0, 3, tones[g], 1, 0), 0);
+        CHECK_EQ("estimate 3,2", entry(3, 2, tones[g], 1, 1), 0);
+      }
+      CHECK_EQ("idle row kept", entry(1, 0, 0, 1, 0), kept_10);
+    }
+    finish_pass();
+  }
+
+  /* the batch becomes ACTIVE at the next boundary */
+  CHECK_EQ("joined before boundary", reg_read(0x040) & 0x20, 0);
+  join_symbol(8193, 0);
+  CHECK_EQ("joined states", reg_read(0x02C), 0xA2);
+  CHECK_EQ("join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("batch over", reg_read(0x014) & 0x8, 0);
+  CHECK_EQ("joined effective", cwk_model_effective(), 0xD);
+  CHECK_EQ("estimate committed", entry(2, 0, 0, 0, 0), -8000);
+  CHECK_EQ("join after batch", command(OP_JOIN, 0x2), 0);
+  CHECK_EQ("records before next batch", cwk_model_join_record(0), 0xFFFF);
+  join_symbol(8194, 0);
+  CHECK_EQ("next batch runs", cwk_model_batch_runs(), 1);
+  CHECK_EQ("records cleared at batch start", cwk_model_join_record(0), 0);
+  CHECK_EQ("estimate model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * A joining line leaves, an effective row leaves the sets
+ * ============================================================================ */
+
+static void test_join_leave(void) {
+  static const int rest[12] = {7, 8, 9, 10, 11, 12, 13, 14, 15, 4, 5, 6};
+  int partial;
+  int tone;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][2] = 5;
+  pattern[1][3] = 6;
+  pattern[2][0] = 40;
+  pattern[3][1] = 30;
+  CHECK_EQ("leave rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("leave join", command(OP_JOIN, 0xC), 0);
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("leave seeding", join_symbol(4096 + 256 * n, 1), 0);
+  }
+  for (n = 0; n < 4; n++) {
+    CHECK_EQ("leave pass", join_symbol(16 * n, 1), 1);
+    finish_pass();
+  }
+  CHECK_EQ("row 0 record", cwk_model_join_record(0), 0xF);
+  partial = entry(0, 2, 0, 0, 0);
+  CHECK_RANGE("row 0 partial sum", partial, 30, 50);
+
+  /* MASK line 0 and LEAVE joining line 3 at the next boundary */
+  CHECK_EQ("mask 0", command(OP_MASK, 0x1), 0);
+  CHECK_EQ("leave joining 3", command(OP_LEAVE, 0x8), 0);
+  CHECK_EQ("clear pass", join_symbol(16 * 4, 1), 1);
+  CHECK_EQ("left line idle", reg_read(0x02C), 0x1A);
+  CHECK_EQ("clear set", cwk_model_clear_set(), 0x8);
+  CHECK_EQ("batch still runs", reg_read(0x014) & 0x8, 0x8);
+  CHECK_EQ("masked effective", cwk_model_effective(), 0x2);
+  for (tone = 0; tone < 16; tone++) {
+    CHECK_EQ("row 3 cleared", entry(3, 0, tone, 1, 0) | entry(3, 1, tone, 1, 1) |
+                                  entry(3, 2, tone, 1, 0),
+             0);
+    CHECK_EQ("column 3 cleared", entry(0, 3, tone, 1, 0) |
+                                     entry(1, 3, tone, 1, 1) |
+                                     entry(2, 3, tone, 1, 0),
+             0);
+  }
+  CHECK_EQ("clear moves nothing else", entry(0, 2, 0, 1, 0), partial);
+  CHECK_EQ("clear keeps row 2", entry(2, 0, 5, 1, 0), entry(2, 0, 5, 0, 0));
+  CHECK_EQ("clear set held", cwk_model_clear_set(), 0x8);
+  finish_pass();
+  CHECK_EQ("clear set emptied", cwk_model_clear_set(), 0);
+
+  /* rows 1 and 2 finish their records; row 0 is no longer in the sets */
+  CHECK_EQ("leave reseed 2", join_symbol(16 * 5 + 4096, 1), 0);
+  CHECK_EQ("leave reseed 3", join_symbol(16 * 6 + 4096, 1), 0);
+  for (n = 0; n < 12; n++) {
+    CHECK_EQ("leave rest pass", join_symbol(16 * rest[n], 1), 1);
+    if (n == 11) {
+      CHECK_EQ("stale partial before", entry(0, 2, 0, 0, 0), partial);
+      CHECK_EQ("stale partial zeroed", entry(0, 2, 3, 1, 0) | entry(0, 2, 3, 1, 1),
+               0);
+      CHECK_EQ("row 2 estimate", entry(2, 0, 3, 1, 0), -16 * 80);
+      CHECK_EQ("column 2 estimate", entry(1, 2, 3, 1, 0), 0);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * 7 + 1, 0);
+  CHECK_EQ("left batch states", reg_read(0x02C), 0x2A);
+  CHECK_EQ("left batch done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("leave model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * A joining line collapses on a sync symbol
+ * ============================================================================ */
+
+static void test_join_collapse(void) {
+  int before;
+
+  join_setup(1, 0, 16, 0);
+  CHECK_EQ("collapse threshold", cwk_model_apb_write(0x0E0, 0x10000, 0xF), 0);
+  CHECK_EQ("collapse rejoin", command(OP_REJOIN, 0x1), 0);
+  CHECK_EQ("collapse join", command(OP_JOIN, 0x4), 0);
+  before = entry(0, 2, 1, 0, 1);
+
+  /* silent on a data symbol: joining lines are judged on sync symbols */
+  silent_lines = 0x4;
+  CHECK_EQ("data no pass", join_symbol(1, 0), 0);
+  CHECK_EQ("silent data joining", reg_read(0x02C), 0x12);
+  CHECK_EQ("silent data uncounted", reg_read(0x250), 0);
+
+  /* silent on a sync symbol: IDLE, cleared by the pass the clear set starts */
+  push_pattern(16, 1);
+  CHECK_EQ("collapse clear pass", cwk_model_pass_pending(), 1);
+  CHECK_EQ("collapse drained", drain(), 0);
+  CHECK_EQ("collapsed idle", reg_read(0x02C), 0x02);
+  CHECK_EQ("collapse count", reg_read(0x250), 16);
+  CHECK_EQ("no disorder event", reg_read(0x040) & 0x10, 0);
+  CHECK_EQ("collapse clear set", cwk_model_clear_set(), 0x4);
+  CHECK_EQ("batch ended", reg_read(0x014) & 0x8, 0);
+  CHECK_EQ("collapse row", entry(2, 0, 1, 1, 0) | entry(2, 1, 1, 1, 1), 0);
+  CHECK_EQ("collapse column", entry(0, 2, 1, 1, 1) | entry(3, 2, 1, 1, 0), 0);
+  CHECK_EQ("collapse column before", before != 0, 1);
+  CHECK_EQ("join while clearing", command(OP_JOIN, 0x4), 1);
+  CHECK_EQ("rejoin while clearing", command(OP_REJOIN, 0x4), 1);
+  finish_pass();
+  CHECK_EQ("join after clear", command(OP_JOIN, 0x4), 0);
+  CHECK_EQ("collapse model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * JOIN without the joining estimator
+ * ============================================================================ */
+
+static void test_join_minimal(void) {
+  svBitVecVal data[4];
+  int kept;
+  int tone;
+
+  join_setup(0, 0, 16, 0);
+  kept = entry(0, 2, 3, 0, 0);
+  CHECK_EQ("minimal join", command(OP_JOIN, 0x2), 0);
+  CHECK_EQ("minimal pending", reg_read(0x038), 0x2);
+  CHECK_EQ("minimal data", join_symbol(1, 0), 0);
+  CHECK_EQ("minimal stays idle", reg_read(0x02C), 0);
+  CHECK_EQ("minimal clear set", cwk_model_clear_set(), 0x2);
+  CHECK_EQ("minimal not pending", reg_read(0x038), 0);
+  CHECK_EQ("minimal no batch", reg_read(0x014) & 0x8, 0);
+  CHECK_EQ("minimal rejoin refused", command(OP_REJOIN, 0x2), 1);
+  CHECK_EQ("minimal join refused", command(OP_JOIN, 0x2), 1);
+  CHECK_EQ("minimal rejoin other", command(OP_REJOIN, 0x1), 0);
+
+  /* a sync symbol with no accepted row clears line 1 */
+  CHECK_EQ("minimal clear pass", join_symbol(16, 1), 1);
+  for (tone = 0; tone < 16; tone++) {
+    CHECK_EQ("minimal row", entry(1, 0, tone, 1, 0) | entry(1, 3, tone, 1, 1), 0);
+    CHECK_EQ("minimal column", entry(0, 1, tone, 1, 0) | entry(2, 1, tone, 1, 1),
+             0);
+  }
+  CHECK_EQ("minimal others kept", entry(0, 2, 3, 1, 0), kept);
+  CHECK_EQ("minimal pass still pending", join_symbol(2, 0), 1);
+  CHECK_EQ("minimal idle state", reg_read(0x02C), 0x2);
+  finish_pass();
+  join_symbol(3, 0);
+  CHECK_EQ("minimal active", reg_read(0x02C), 0xA);
+  CHECK_EQ("minimal join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("minimal effective", cwk_model_effective(), 0x3);
+
+  /* a malformed sync symbol still starts the clear */
+  CHECK_EQ("minimal join 2", command(OP_JOIN, 0x4), 0);
+  join_symbol(4, 0);
+  set_sample(data, 0, 1, 0);
+  set_sample(data, 1, 1, 0);
+  set_sample(data, 2, 1, 0);
+  set_sample(data, 3, 1, 0);
+  push(32, 1, 0xF, 0, 0, 0, data);
+  push(32, 1, 0xF, 2, 0, 0, data);
+  for (tone = 3; tone < 16; tone++) {
+    push(32, 1, 0xF, tone, 0, tone == 15, data);
+  }
+  CHECK_EQ("malformed counted", reg_read(0x0A4), 1);
+  CHECK_EQ("malformed clear pass", cwk_model_pass_pending(), 1);
+  CHECK_EQ("malformed drained", drain(), 0);
+  CHECK_EQ("malformed row", entry(2, 0, 7, 1, 0) | entry(2, 1, 7, 1, 1), 0);
+  CHECK_EQ("malformed column", entry(0, 2, 7, 1, 0) | entry(3, 2, 7, 1, 1), 0);
+  finish_pass();
+  join_symbol(5, 0);
+  CHECK_EQ("malformed joined", reg_read(0x02C), 0x2A);
+  CHECK_EQ("minimal model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * FEQ tracking
+ * ============================================================================ */
+
+/* Pilot shift 4 and FEQ_MU_SHIFT 0 divide m u by 32. Line 0 has the error
+   3 + j on every tone, line 1 has -40, line 2 (not effective) 7 + 7j. */
+static void test_feq_track(int feq_track_en) {
+  svBitVecVal data[4];
+  beat_t beat;
+  int n;
+
+  join_setup(0, feq_track_en, 16, 1);
+  CHECK_EQ("track pilot", cwk_model_apb_write(0x020, 4, 0xF), 0);
+  CHECK_EQ("track mu", cwk_model_apb_write(0x0D0, 0x00000004, 0xF), 0);
+  CHECK_EQ("track rejoin", command(OP_REJOIN, 0x3), 0);
+  fixed_re[0] = 3;
+  fixed_im[0] = 1;
+  fixed_re[1] = -40;
+  fixed_re[2] = 7;
+  fixed_im[2] = 7;
+  rotate_tone = 1;
+  tap_set(0, 1, tap_word(0, 4096, 12));
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("track seeding", join_symbol(256 * (n + 1), 1), 0);
+  }
+  CHECK_EQ("track pass", join_symbol(0, 1), 1);
+
+  if (!feq_track_en) {
+    CHECK_EQ("untracked tap", tap_of(0, 0, 1), tap_word(4096, 0, 12));
+    CHECK_EQ("untracked tap 1", tap_of(1, 8, 1), tap_word(4096, 0, 12));
+    finish_pass();
+    return;
+  }
+
+  /* tone 0 has q = 1 + j: r0 = 4 - 2j, r1 = -40 + 40j */
+  CHECK_EQ("tracked tap", tap_of(0, 0, 1), tap_word(3584, 256, 12));
+  CHECK_EQ("tracked tap saturates", tap_of(1, 0, 1), tap_word(8191, -5120, 12));
+  /* tone 8 has q = 1 - j: r0 = 2 + 4j */
+  CHECK_EQ("tracked tap tone 8", tap_of(0, 8, 1), tap_word(3840, -512, 12));
+  /* tone 1 has the tap j and r0 = 4 - 2j: m u = 8192 + 16384j */
+  if (feq_track_en) {
+    CHECK_EQ("tracked complex tap", tap_of(0, 1, 1), tap_word(-256, 3584, 12));
+  }
+  CHECK_EQ("idle tap kept", tap_of(2, 0, 1), tap_word(4096, 0, 12));
+  CHECK_EQ("current tap kept", tap_of(0, 0, 0), tap_word(4096, 0, 12));
+
+  /* outputs tagged E+1 use the new taps, those tagged E the old */
+  set_sample(data, 0, 100, 0);
+  set_sample(data, 1, 0, 0);
+  set_sample(data, 2, 0, 0);
+  set_sample(data, 3, 0, 0);
+  for (n = 0; n < 16; n++) {
+    push(1, 0, 0xF, n, 0, n == 15, data);
+  }
+  CHECK_EQ("new taps pop", pop(1, &beat), 1);
+  CHECK_EQ("new taps re", sample_re(beat.data, 0), 88);
+  CHECK_EQ("new taps im", sample_im(beat.data, 0), 6);
+  CHECK_EQ("old taps pop", pop(0, &beat), 1);
+  CHECK_EQ("old tap j re", sample_re(beat.data, 0), 0);
+  CHECK_EQ("old tap j im", sample_im(beat.data, 0), 100);
+  for (n = 2; n < 16; n++) {
+    pop(1, &beat);
+  }
+  finish_pass();
+  CHECK_EQ("committed tap", tap_of(0, 0, 0), tap_word(3584, 256, 12));
+  CHECK_EQ("track model errors", cwk_model_error_count(), 0);
+}
+
+void test_join(void) {
+  test_join_estimate();
+  test_join_leave();
+  test_join_collapse();
+  test_join_minimal();
+  test_feq_track(1);
+  test_feq_track(0);
+}
