@@ -33,7 +33,12 @@ module cwk_vce_upd_lms
   output logic                          lms_cmt_slot,
   output logic       [LANE_CYCLE_W-1:0] lms_cmt_word_index,
   output logic                          lms_cmt_last,
-  output coef_word_t                    lms_cmt_word
+  output coef_word_t                    lms_cmt_word,
+
+  // tone start and errors for FEQ tracking
+  output logic                             lms_feq_start,
+  output logic                             lms_feq_slot,
+  output error_word_t [1:0][NUM_BEATS-1:0] lms_feq_error
 );
 
   localparam int CYCLE_W = (PAIRS_PER_BEAT > 1) ? $clog2(PAIRS_PER_BEAT) : 1;
@@ -173,6 +178,20 @@ module cwk_vce_upd_lms
   assign meta_s0.last       = rx_word_q == LAST_WORD;
   assign beat_s0            = rx_beat_q;
   assign cycle_s0           = rx_cycle_q;
+
+  // ==========================================================================
+  // FEQ tracking taps
+  // ==========================================================================
+  // A tone's first word in stage 0 starts its tap update. Its error slot
+  // holds until the tone's last coefficient read has been issued.
+  assign lms_feq_start      = valid_s0 && (rx_word_q == '0);
+  assign lms_feq_slot       = rx_tone_q[0];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_feq_slot
+    for (genvar group = 0; group < NUM_BEATS; group++) begin : g_feq_group
+      assign lms_feq_error[slot][group] = error_q[slot][group];
+    end
+  end
 
   // ==========================================================================
   // Stage 1: pair of each lane, error and shift select

@@ -19,7 +19,7 @@ module cwk_vce_upd_seq
   output logic [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
   input  logic                   store_upd_coef_rd_gnt,
 
-  // error reads
+  // error and tap reads
   output logic                  upd_store_tap_rd_req,
   output logic [TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
   input  logic                  store_upd_tap_rd_gnt,
@@ -32,6 +32,7 @@ module cwk_vce_upd_seq
 
   localparam logic [LANE_CYCLE_W-1:0] LAST_WORD = LANE_CYCLE_W'(COEF_WORDS - 1);
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_BEATS - 1);
+  localparam logic LAST_PHASE = FEQ_TRACK_EN;
 
   // ==========================================================================
   // Issue state
@@ -40,10 +41,14 @@ module cwk_vce_upd_seq
   // error reads run up to two tones ahead of the coefficient reads, and these
   // up to two tones ahead of the commit grants, to match the two error slots
   // and the two commit buffer slots.
+  //
+  // A tone's tap reads run in two phases: its error words, then with FEQ
+  // tracking its tap words.
   logic [  TONE_CNT_W-1:0] coef_tone_q;
   logic [LANE_CYCLE_W-1:0] coef_word_q;
   logic [  TONE_CNT_W-1:0] tap_tone_q;
   logic [     GROUP_W-1:0] tap_group_q;
+  logic                    tap_phase_q;
   logic [  TONE_CNT_W-1:0] read_below_q;
   logic                    coef_req_q;
   logic                    tap_req_q;
@@ -54,6 +59,7 @@ module cwk_vce_upd_seq
   logic [LANE_CYCLE_W-1:0] coef_word_d;
   logic [  TONE_CNT_W-1:0] tap_tone_d;
   logic [     GROUP_W-1:0] tap_group_d;
+  logic                    tap_phase_d;
   logic                    coef_req_d;
   logic                    tap_req_d;
 
@@ -76,10 +82,16 @@ module cwk_vce_upd_seq
   always_comb begin
     tap_tone_d  = tap_tone_q;
     tap_group_d = tap_group_q;
+    tap_phase_d = tap_phase_q;
     if (tap_fire) begin
       if (tap_group_q == LAST_GROUP) begin
         tap_group_d = '0;
-        tap_tone_d  = tap_tone_q + TONE_CNT_W'(1);
+        if (tap_phase_q == LAST_PHASE) begin
+          tap_phase_d = 1'b0;
+          tap_tone_d  = tap_tone_q + TONE_CNT_W'(1);
+        end else begin
+          tap_phase_d = 1'b1;
+        end
       end else begin
         tap_group_d = tap_group_q + GROUP_W'(1);
       end
@@ -110,6 +122,7 @@ module cwk_vce_upd_seq
       coef_word_q  <= '0;
       tap_tone_q   <= '0;
       tap_group_q  <= '0;
+      tap_phase_q  <= 1'b0;
       read_below_q <= '0;
       coef_req_q   <= 1'b0;
       tap_req_q    <= 1'b0;
@@ -118,6 +131,7 @@ module cwk_vce_upd_seq
       coef_word_q  <= '0;
       tap_tone_q   <= '0;
       tap_group_q  <= '0;
+      tap_phase_q  <= 1'b0;
       read_below_q <= '0;
       coef_req_q   <= 1'b0;
       tap_req_q    <= 1'b0;
@@ -126,6 +140,7 @@ module cwk_vce_upd_seq
       coef_word_q <= coef_word_d;
       tap_tone_q  <= tap_tone_d;
       tap_group_q <= tap_group_d;
+      tap_phase_q <= tap_phase_d;
       coef_req_q  <= coef_req_d;
       tap_req_q   <= tap_req_d;
       if (coef_fire && coef_word_q == '0) begin
@@ -137,7 +152,7 @@ module cwk_vce_upd_seq
   assign upd_store_coef_rd_req  = coef_req_q;
   assign upd_store_coef_rd_addr = {coef_tone_q[TONE_W-1:0], coef_word_q};
   assign upd_store_tap_rd_req   = tap_req_q;
-  assign upd_store_tap_rd_addr  = {1'b1, tap_tone_q[TONE_W-1:0], tap_group_q};
+  assign upd_store_tap_rd_addr  = {!tap_phase_q, tap_tone_q[TONE_W-1:0], tap_group_q};
   assign upd_store_read_below   = read_below_q;
 
 endmodule

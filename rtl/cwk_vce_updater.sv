@@ -23,7 +23,7 @@ module cwk_vce_updater
   input  logic                   store_upd_coef_rd_valid,
   input  logic [     DATA_W-1:0] ram_upd_coef,
 
-  // error reads
+  // error and tap reads
   output logic                  upd_store_tap_rd_req,
   output logic [TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
   input  logic                  store_upd_tap_rd_gnt,
@@ -55,6 +55,7 @@ module cwk_vce_updater
   localparam int LEAD_W = $clog2(POWER_W);
   localparam int SHIFT_W = 8;
   localparam int CLIP_W = $bits(cfg.clip_track);
+  localparam int FEQ_SHIFT_W = 5;
 
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
 
@@ -208,11 +209,15 @@ module cwk_vce_updater
   // ==========================================================================
   // Datapath
   // ==========================================================================
-  logic                          lms_cmt_valid;
-  logic                          lms_cmt_slot;
-  logic       [LANE_CYCLE_W-1:0] lms_cmt_word_index;
-  logic                          lms_cmt_last;
-  coef_word_t                    lms_cmt_word;
+  logic                                          lms_cmt_valid;
+  logic                                          lms_cmt_slot;
+  logic        [LANE_CYCLE_W-1:0]                lms_cmt_word_index;
+  logic                                          lms_cmt_last;
+  coef_word_t                                    lms_cmt_word;
+  logic                                          lms_feq_start;
+  logic                                          lms_feq_slot;
+  error_word_t [             1:0][NUM_BEATS-1:0] lms_feq_error;
+  logic                                          feq_lms_error_valid;
 
   cwk_vce_upd_lms #(
     .SHIFT_W(SHIFT_W),
@@ -231,13 +236,16 @@ module cwk_vce_updater
     .scales                 (scales),
     .store_upd_coef_rd_valid(store_upd_coef_rd_valid),
     .ram_upd_coef           (ram_upd_coef),
-    .store_upd_tap_rd_valid (store_upd_tap_rd_valid),
+    .store_upd_tap_rd_valid (feq_lms_error_valid),
     .ram_upd_tap            (ram_upd_tap),
     .lms_cmt_valid          (lms_cmt_valid),
     .lms_cmt_slot           (lms_cmt_slot),
     .lms_cmt_word_index     (lms_cmt_word_index),
     .lms_cmt_last           (lms_cmt_last),
-    .lms_cmt_word           (lms_cmt_word)
+    .lms_cmt_word           (lms_cmt_word),
+    .lms_feq_start          (lms_feq_start),
+    .lms_feq_slot           (lms_feq_slot),
+    .lms_feq_error          (lms_feq_error)
   );
 
   // ==========================================================================
@@ -264,29 +272,70 @@ module cwk_vce_updater
     .cmt_ctl_pass_end      (pass_end)
   );
 
-  // FEQ tap writes belong to FEQ tracking, which is not built
-  assign upd_store_tap_wr_en   = 1'b0;
-  assign upd_store_tap_wr_addr = '0;
-  assign upd_store_tap_wr_data = '0;
+  // ==========================================================================
+  // FEQ tracking
+  // ==========================================================================
+  if (FEQ_TRACK_EN) begin : g_feq
+    logic [FEQ_SHIFT_W-1:0] shift_q;
+
+    // round(m u, PILOT_SHIFT + 1 + FEQ_MU_SHIFT), sampled with the verdict
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shift_q <= '0;
+      end else if (capture) begin
+        shift_q <= FEQ_SHIFT_W'(cfg.pilot_shift) + FEQ_SHIFT_W'(1) + FEQ_SHIFT_W'(cfg.feq_mu_shift);
+      end
+    end
+
+    cwk_vce_upd_feq #(
+      .SHIFT_W(FEQ_SHIFT_W)
+    ) u_feq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_feq_start         (pass_start),
+      .ctl_feq_line_en       (row_en_q),
+      .ctl_feq_walsh_neg     (walsh_neg_q),
+      .ctl_feq_shift         (shift_q),
+      .store_upd_tap_rd_valid(store_upd_tap_rd_valid),
+      .ram_upd_tap           (ram_upd_tap),
+      .feq_lms_error_valid   (feq_lms_error_valid),
+      .lms_feq_start         (lms_feq_start),
+      .lms_feq_slot          (lms_feq_slot),
+      .lms_feq_error         (lms_feq_error),
+      .upd_store_commit_req  (upd_store_commit_req),
+      .upd_store_commit_tone (upd_store_commit_tone),
+      .store_upd_commit_gnt  (store_upd_commit_gnt),
+      .upd_store_tap_wr_en   (upd_store_tap_wr_en),
+      .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
+      .upd_store_tap_wr_data (upd_store_tap_wr_data)
+    );
+  end else begin : g_no_feq
+    assign feq_lms_error_valid   = store_upd_tap_rd_valid;
+    assign upd_store_tap_wr_en   = 1'b0;
+    assign upd_store_tap_wr_addr = '0;
+    assign upd_store_tap_wr_data = '0;
+
+    logic unused_feq;
+    assign unused_feq = ^{lms_feq_start, lms_feq_slot, lms_feq_error, cfg.pilot_shift,
+                          cfg.feq_mu_shift};
+  end
 
   // ==========================================================================
   // Progress
   // ==========================================================================
-  assign upd_all_pass_active   = active_q;
-  assign upd_store_pass_done   = done_q;
+  assign upd_all_pass_active = active_q;
+  assign upd_store_pass_done = done_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{
     cfg.feq_en,
     cfg.tone_count,
     cfg.sync_log2,
-    cfg.pilot_shift,
     cfg.pilot_seed,
     cfg.clip_join,
     cfg.gate_margin,
     cfg.gate_persist,
-    cfg.collapse_thresh,
-    cfg.feq_mu_shift
+    cfg.collapse_thresh
   };
 
 endmodule

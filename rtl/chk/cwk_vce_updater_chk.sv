@@ -21,6 +21,7 @@ module cwk_vce_updater_chk
   input logic     [ TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
   input logic                       store_upd_tap_rd_gnt,
   input logic                       store_upd_tap_rd_valid,
+  input logic     [     DATA_W-1:0] ram_upd_tap,
   input logic                       upd_store_commit_req,
   input logic     [     TONE_W-1:0] upd_store_commit_tone,
   input logic                       store_upd_commit_gnt,
@@ -28,6 +29,8 @@ module cwk_vce_updater_chk
   input logic     [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
   input logic     [     DATA_W-1:0] upd_store_coef_wr_data,
   input logic                       upd_store_tap_wr_en,
+  input logic     [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
+  input logic     [     DATA_W-1:0] upd_store_tap_wr_data,
   input logic                       upd_all_pass_active,
   input logic     [ TONE_CNT_W-1:0] upd_store_read_below,
   input logic     [ TONE_CNT_W-1:0] upd_store_commit_below,
@@ -37,6 +40,8 @@ module cwk_vce_updater_chk
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
   localparam int WORD_CNT_W = TONE_CNT_W + LANE_CYCLE_W + 1;
   localparam int BURST_CNT_W = LANE_CYCLE_W + 1;
+  localparam int TAP_READS = FEQ_TRACK_EN ? 2 * NUM_BEATS : NUM_BEATS;
+  localparam int TAP_CNT_W = 3;
 
   logic coef_fire;
   logic tap_fire;
@@ -82,10 +87,6 @@ module cwk_vce_updater_chk
     upd_all_pass_active ##1 !upd_all_pass_active |-> upd_store_pass_done)
   else $error("pass ended without its done pulse");
 
-  a_no_tap_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !upd_store_tap_wr_en)
-  else $error("tap write without FEQ tracking");
-
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     !upd_all_pass_active |-> !upd_store_coef_rd_req && !upd_store_tap_rd_req &&
@@ -128,11 +129,6 @@ module cwk_vce_updater_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tap_fire |-> ##RAM_RD_LAT store_upd_tap_rd_valid)
   else $error("error read data not on the bus RAM_RD_LAT cycles after the grant");
-
-  a_error_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    upd_store_tap_rd_req |-> upd_store_tap_rd_addr[TAP_ADDR_W-1])
-  else $error("error read outside the error buffer region");
 
   a_coef_word_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,8 +201,25 @@ module cwk_vce_updater_chk
 
   a_tap_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_store_tap_rd_req |-> tap_reads_q < WORD_CNT_W'(tone_count_q) * WORD_CNT_W'(NUM_BEATS))
-  else $error("error read request after the pass's reads are done");
+    upd_store_tap_rd_req |-> tap_reads_q < WORD_CNT_W'(tone_count_q) * WORD_CNT_W'(TAP_READS))
+  else $error("tap RAM read request after the pass's reads are done");
+
+  // A tone reads its G error words, then with FEQ tracking its G tap words.
+  logic [TAP_ADDR_W-1:0] tap_read_expected;
+
+  always_comb begin
+    int unsigned index;
+    index = int'(tap_reads_q) % TAP_READS;
+    tap_read_expected = {
+      index < NUM_BEATS, TONE_W'(tap_reads_q / WORD_CNT_W'(TAP_READS)), GROUP_W'(index % NUM_BEATS)
+    };
+  end
+
+  a_tap_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req |-> upd_store_tap_rd_addr == tap_read_expected)
+  else
+    $error("tap RAM read %h out of order, expected %h", upd_store_tap_rd_addr, tap_read_expected);
 
   a_commit_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,6 +260,47 @@ module cwk_vce_updater_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_store_pass_done |-> upd_store_commit_below == tone_count_q)
   else $error("pass done before every tone was committed");
+
+  // --------------------------------------------------------------------------
+  // Tap writes
+  // --------------------------------------------------------------------------
+  // With FEQ tracking a commit writes its tone's G tap words, in group order,
+  // on its first coefficient write cycles. Without it no tap word is written.
+  logic [TAP_CNT_W-1:0] tap_writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_writes_q <= '0;
+    end else if (commit_fire) begin
+      tap_writes_q <= '0;
+    end else if (upd_store_tap_wr_en) begin
+      tap_writes_q <= tap_writes_q + TAP_CNT_W'(1);
+    end
+  end
+
+  a_tap_write_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_wr_en |-> upd_store_coef_wr_en && burst_left_q > BURST_CNT_W'(1))
+  else $error("tap write outside a commit window or on its last coefficient write");
+
+  if (FEQ_TRACK_EN) begin : g_tap_writes
+    a_tap_write_addr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      upd_store_tap_wr_en |-> upd_store_tap_wr_addr == {
+        1'b0, burst_addr_q[COEF_ADDR_W-1:LANE_CYCLE_W], GROUP_W'(tap_writes_q)
+      })
+    else $error("tap write address %h out of sequence", upd_store_tap_wr_addr);
+
+    a_tap_writes_per_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      upd_store_coef_wr_en && burst_left_q == BURST_CNT_W'(1) |->
+        tap_writes_q == TAP_CNT_W'(NUM_BEATS))
+    else $error("commit wrote %0d tap words, expected %0d", tap_writes_q, NUM_BEATS);
+  end else begin : g_no_tap_writes
+    a_no_tap_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !upd_store_tap_wr_en)
+    else $error("tap write without FEQ tracking");
+  end
 
   // --------------------------------------------------------------------------
   // Entries that must not move
@@ -328,6 +382,67 @@ module cwk_vce_updater_chk
     end
   end
 
+  // A tap word keeps every exponent, and the whole tap of every line that
+  // does not track, as read. Tap writes follow the order of the tap reads.
+  typedef struct packed {
+    logic [TAP_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]     data;
+  } read_tap_t;
+
+  logic      [TAP_ADDR_W-1:0] tap_addr_queue[$];
+  read_tap_t                  tap_word_queue[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_addr_queue.delete();
+      tap_word_queue.delete();
+    end else begin
+      if (tap_fire) begin
+        tap_addr_queue.push_back(upd_store_tap_rd_addr);
+      end
+      if (store_upd_tap_rd_valid) begin
+        if (tap_addr_queue.size() == 0) begin
+          $error("tap RAM read data without a read");
+        end else if (!tap_addr_queue[0][TAP_ADDR_W-1]) begin
+          tap_word_queue.push_back({tap_addr_queue.pop_front(), ram_upd_tap});
+        end else begin
+          void'(tap_addr_queue.pop_front());
+        end
+      end
+      if (upd_store_tap_wr_en) begin
+        if (tap_word_queue.size() == 0) begin
+          $error("tap write of a word the pass did not read: %h", upd_store_tap_wr_addr);
+        end else if (tap_word_queue[0].addr != upd_store_tap_wr_addr) begin
+          $error("tap write %h out of read order, expected %h", upd_store_tap_wr_addr,
+                 tap_word_queue[0].addr);
+        end else begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int unsigned        line;
+            logic        [31:0] tap_old;
+            logic        [31:0] tap_new;
+            line    = NUM_LANES * int'(upd_store_tap_wr_addr[GROUP_W-1:0]) + lane;
+            tap_old = tap_word_queue[0].data[32*lane+:32];
+            tap_new = upd_store_tap_wr_data[32*lane+:32];
+            a_tap_exponent_kept :
+            assert (tap_new[31:28] == tap_old[31:28])
+            else $error("tap exponent changed: addr %h lane %0d", upd_store_tap_wr_addr, lane);
+            if (line >= NUM_LINES || !moving_rows_q[line]) begin
+              a_frozen_tap :
+              assert (tap_new == tap_old)
+              else
+                $error(
+                    "tap that must not move changed: addr %h lane %0d", upd_store_tap_wr_addr, lane
+                );
+            end
+          end
+        end
+        if (tap_word_queue.size() != 0) begin
+          void'(tap_word_queue.pop_front());
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
@@ -344,6 +459,7 @@ bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
   .upd_store_tap_rd_addr  (upd_store_tap_rd_addr),
   .store_upd_tap_rd_gnt   (store_upd_tap_rd_gnt),
   .store_upd_tap_rd_valid (store_upd_tap_rd_valid),
+  .ram_upd_tap            (ram_upd_tap),
   .upd_store_commit_req   (upd_store_commit_req),
   .upd_store_commit_tone  (upd_store_commit_tone),
   .store_upd_commit_gnt   (store_upd_commit_gnt),
@@ -351,6 +467,8 @@ bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
   .upd_store_coef_wr_addr (upd_store_coef_wr_addr),
   .upd_store_coef_wr_data (upd_store_coef_wr_data),
   .upd_store_tap_wr_en    (upd_store_tap_wr_en),
+  .upd_store_tap_wr_addr  (upd_store_tap_wr_addr),
+  .upd_store_tap_wr_data  (upd_store_tap_wr_data),
   .upd_all_pass_active    (upd_all_pass_active),
   .upd_store_read_below   (upd_store_read_below),
   .upd_store_commit_below (upd_store_commit_below),

@@ -15,6 +15,7 @@ module tb_updater;
   localparam int TONE_PERIOD = 70;
   localparam int CANC_BUSY = 60;
   localparam int MAX_ERRORS = 20;
+  localparam int TAP_READS = FEQ_TRACK_EN ? 2 * NUM_BEATS : NUM_BEATS;
 
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
 
@@ -69,8 +70,7 @@ module tb_updater;
   logic                           upd_store_pass_done;
 
   logic                           unused_outputs;
-  assign unused_outputs = ^{upd_store_commit_tone, upd_store_tap_wr_en, upd_store_tap_wr_addr,
-                            upd_store_tap_wr_data};
+  assign unused_outputs = ^{upd_store_commit_tone};
 
   cwk_vce_updater u_dut (
     .clk                    (clk),
@@ -111,6 +111,8 @@ module tb_updater;
   logic         [DATA_W-1:0] before_mem                 [COEF_DEPTH];
   logic         [DATA_W-1:0] expect_mem                 [COEF_DEPTH];
   logic         [DATA_W-1:0] err_mem                    [ ERR_DEPTH];
+  logic         [DATA_W-1:0] tap_mem                    [ ERR_DEPTH];
+  logic         [DATA_W-1:0] expect_tap_mem             [ ERR_DEPTH];
 
   int unsigned               cycle;
   int                        errors = 0;
@@ -190,17 +192,21 @@ module tb_updater;
   logic                   wr_v1;
   logic [COEF_ADDR_W-1:0] wr_a1;
   logic [     DATA_W-1:0] wr_d1;
+  logic                   tap_wr_v1;
+  logic [ TAP_ADDR_W-1:0] tap_wr_a1;
+  logic [     DATA_W-1:0] tap_wr_d1;
   logic [     DATA_W-1:0] bus_noise;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coef_v1 <= 1'b0;
-      coef_v2 <= 1'b0;
-      coef_v3 <= 1'b0;
-      tap_v1  <= 1'b0;
-      tap_v2  <= 1'b0;
-      tap_v3  <= 1'b0;
-      wr_v1   <= 1'b0;
+      coef_v1   <= 1'b0;
+      coef_v2   <= 1'b0;
+      coef_v3   <= 1'b0;
+      tap_v1    <= 1'b0;
+      tap_v2    <= 1'b0;
+      tap_v3    <= 1'b0;
+      wr_v1     <= 1'b0;
+      tap_wr_v1 <= 1'b0;
     end else begin
       coef_v1 <= store_upd_coef_rd_gnt;
       coef_a1 <= upd_store_coef_rd_addr;
@@ -215,10 +221,13 @@ module tb_updater;
       tap_a1  <= upd_store_tap_rd_addr;
       tap_v2  <= tap_v1;
       if (tap_v1) begin
-        if (!tap_a1[TAP_ADDR_W-1]) begin
-          fail($sformatf("error read of tap region 0 at %h", tap_a1));
+        if (tap_a1[TAP_ADDR_W-1]) begin
+          tap_d2 <= err_mem[tap_a1[TAP_ADDR_W-2:0]];
+        end else if (FEQ_TRACK_EN) begin
+          tap_d2 <= tap_mem[tap_a1[TAP_ADDR_W-2:0]];
+        end else begin
+          fail($sformatf("tap read without FEQ tracking at %h", tap_a1));
         end
-        tap_d2 <= err_mem[tap_a1[TAP_ADDR_W-2:0]];
       end
       tap_v3 <= tap_v2;
       tap_d3 <= tap_d2;
@@ -228,6 +237,17 @@ module tb_updater;
       wr_d1  <= upd_store_coef_wr_data;
       if (wr_v1) begin
         coef_mem[wr_a1] <= wr_d1;
+      end
+
+      tap_wr_v1 <= upd_store_tap_wr_en;
+      tap_wr_a1 <= upd_store_tap_wr_addr;
+      tap_wr_d1 <= upd_store_tap_wr_data;
+      if (tap_wr_v1) begin
+        if (tap_wr_a1[TAP_ADDR_W-1]) begin
+          fail($sformatf("tap write into the error buffer at %h", tap_wr_a1));
+        end else begin
+          tap_mem[tap_wr_a1[TAP_ADDR_W-2:0]] <= tap_wr_d1;
+        end
       end
     end
   end
@@ -423,6 +443,62 @@ module tb_updater;
     return new_word;
   endfunction
 
+  // FEQ tracking: m <- sat(m - round(m u, PILOT_SHIFT + 1 + FEQ_MU_SHIFT), 14)
+  longint stat_tap_changed = 0;
+  longint stat_tap_moved = 0;
+  longint stat_tap_sat = 0;
+  longint stat_tap_tie = 0;
+
+  function automatic longint tap_part(input longint mant, input longint product, input int shift);
+    longint result;
+    longint divisor;
+    divisor = longint'(1) << shift;
+    if (shift > 0 && 2 * (product - floor_div_pow2(product, shift) * divisor) == divisor) begin
+      stat_tap_tie++;
+    end
+    result = mant - round_even(product, shift);
+    if (result != mant) begin
+      stat_tap_moved++;
+    end
+    if (result > 8191 || result < -8192) begin
+      stat_tap_sat++;
+    end
+    return clamp(result, -8192, 8191);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] reference_tap_word(input logic [DATA_W-1:0] old_word,
+                                                           input int tone, input int group);
+    logic   [DATA_W-1:0] new_word;
+    logic   [      31:0] tap;
+    logic   [      31:0] error;
+    int                  line;
+    int                  shift;
+    longint              mant_re;
+    longint              mant_im;
+    longint              step_re;
+    longint              step_im;
+    new_word = old_word;
+    shift    = int'(ref_cfg.pilot_shift) + 1 + int'(ref_cfg.feq_mu_shift);
+    for (int lane = 0; lane < 4; lane++) begin
+      line = 4 * group + lane;
+      if (line < NUM_LINES && ref_verdict.accepted[line] && ref_verdict.effective[line] &&
+          !ref_verdict.joining[line]) begin
+        stat_tap_changed++;
+        tap = old_word[32*lane+:32];
+        error = err_mem[tone*4+group][32*lane+:32];
+        mant_re = longint'($signed(tap[13:0]));
+        mant_im = longint'($signed(tap[27:14]));
+        step_re = walsh_sign(line, int'(ref_verdict.walsh)) * longint'($signed(error[15:0]));
+        step_im = walsh_sign(line, int'(ref_verdict.walsh)) * longint'($signed(error[31:16]));
+        new_word[32*lane+:14] =
+            14'(tap_part(mant_re, mant_re * step_re - mant_im * step_im, shift));
+        new_word[32*lane+14+:14] =
+            14'(tap_part(mant_im, mant_re * step_im + mant_im * step_re, shift));
+      end
+    end
+    return new_word;
+  endfunction
+
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
@@ -435,15 +511,19 @@ module tb_updater;
   int   sb_writes;
   int   sb_reads;
   int   sb_missed;
+  int   sb_missed_start;
   int   sb_offered;
+  int   sb_tap_writes;
 
   always @(posedge clk) begin
     if (sb_pass != sb_seen) begin
-      sb_seen    <= sb_pass;
-      sb_writes  <= 0;
-      sb_reads   <= 0;
-      sb_missed  <= 0;
-      sb_offered <= 0;
+      sb_seen         <= sb_pass;
+      sb_writes       <= 0;
+      sb_reads        <= 0;
+      sb_missed       <= 0;
+      sb_missed_start <= 0;
+      sb_offered      <= 0;
+      sb_tap_writes   <= 0;
     end else if (rst_n && sb_armed) begin
       if (upd_store_coef_rd_req && store_upd_coef_rd_gnt) begin
         if (int'(upd_store_coef_rd_addr) != (sb_reads / COEF_WORDS) * COEF_STRIDE +
@@ -455,7 +535,11 @@ module tb_updater;
       if (coef_free_q && sb_reads < sb_tones * COEF_WORDS) begin
         sb_offered <= sb_offered + 1;
         if (!upd_store_coef_rd_req) begin
-          sb_missed <= sb_missed + 1;
+          if (sb_reads == 0) begin
+            sb_missed_start <= sb_missed_start + 1;
+          end else begin
+            sb_missed <= sb_missed + 1;
+          end
         end
       end
       if (upd_store_coef_wr_en) begin
@@ -474,6 +558,26 @@ module tb_updater;
                ));
         end
         sb_writes <= sb_writes + 1;
+      end
+      if (upd_store_tap_wr_en) begin
+        int expect_addr;
+        expect_addr = (sb_tap_writes / NUM_BEATS) * 4 + sb_tap_writes % NUM_BEATS;
+        if (!FEQ_TRACK_EN) begin
+          fail($sformatf("tap write at %h without FEQ tracking", upd_store_tap_wr_addr));
+        end else if (int'(upd_store_tap_wr_addr) != expect_addr) begin
+          fail($sformatf(
+               "tap write %0d at %h, expected %h", sb_tap_writes, upd_store_tap_wr_addr, expect_addr
+               ));
+        end else if (upd_store_tap_wr_data !== expect_tap_mem[expect_addr]) begin
+          fail($sformatf(
+               "tap word %h: got %h expected %h (read %h)",
+               expect_addr,
+               upd_store_tap_wr_data,
+               expect_tap_mem[expect_addr],
+               tap_mem[expect_addr]
+               ));
+        end
+        sb_tap_writes <= sb_tap_writes + 1;
       end
     end
   end
@@ -499,6 +603,34 @@ module tb_updater;
     logic [DATA_W-1:0] word;
     for (int part = 0; part < 8; part++) begin
       word[16*part+:16] = random_part(small_range);
+    end
+    return word;
+  endfunction
+
+  // Taps with mantissas near unity, at full scale, or anywhere
+  function automatic logic [31:0] random_tap();
+    logic [31:0] tap;
+    tap[31:28] = 4'($urandom());
+    for (int part = 0; part < 2; part++) begin
+      logic [13:0] mant;
+      case ($urandom_range(
+          0, 9
+      ))
+        0:       mant = 14'h1FFF;
+        1:       mant = 14'h2000;
+        2:       mant = 14'h0000;
+        3, 4:    mant = 14'($urandom_range(0, 8192) - 4096);
+        default: mant = 14'($urandom());
+      endcase
+      tap[14*part+:14] = mant;
+    end
+    return tap;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_tap_word();
+    logic [DATA_W-1:0] word;
+    for (int lane = 0; lane < 4; lane++) begin
+      word[32*lane+:32] = random_tap();
     end
     return word;
   endfunction
@@ -535,19 +667,26 @@ module tb_updater;
     line_set_t effective;
     line_set_t joining;
     line_set_t accepted;
-    exp_max         = (1 << STEP_EXP_W) - 1;
-    centred         = $urandom_range(0, 1) == 1;
+    exp_max          = (1 << STEP_EXP_W) - 1;
+    centred          = $urandom_range(0, 1) == 1;
 
-    cfg             = '0;
-    cfg.tone_count  = TONE_CNT_W'(MAX_TONES);
-    cfg.batch_shift = 4'($urandom_range(0, 15));
-    cfg.leak_shift  = ($urandom_range(0, 2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
-    cfg.clip_track  = random_clip();
-    cfg.clip_join   = 15'h3FFF;
+    cfg              = '0;
+    cfg.tone_count   = TONE_CNT_W'(MAX_TONES);
+    cfg.batch_shift  = 4'($urandom_range(0, 15));
+    cfg.leak_shift   = ($urandom_range(0, 2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+    cfg.clip_track   = random_clip();
+    cfg.clip_join    = 15'h3FFF;
+    // Shifts near the middle move most taps by a few units and hit ties.
+    cfg.pilot_shift  = 4'($urandom_range(0, 15));
+    cfg.feq_mu_shift = 4'($urandom_range(0, 15));
+    if ($urandom_range(0, 1) == 1) begin
+      cfg.pilot_shift  = 4'($urandom_range(8, 14));
+      cfg.feq_mu_shift = 4'($urandom_range(4, 10));
+    end
 
-    effective       = '0;
-    joining         = '0;
-    accepted        = '0;
+    effective = '0;
+    joining   = '0;
+    accepted  = '0;
     for (int line = 0; line < MAX_LINES; line++) begin
       if ($urandom_range(0, 9) < 7) begin
         effective[line] = 1'b1;
@@ -599,12 +738,14 @@ module tb_updater;
     end
     for (int addr = 0; addr < ERR_DEPTH; addr++) begin
       err_mem[addr] = random_word(1024);
+      tap_mem[addr] = random_tap_word();
     end
   endtask
 
   task automatic refresh_errors(input int tone_count);
     for (int addr = 0; addr < tone_count * 4; addr++) begin
       err_mem[addr] = random_word(1024);
+      tap_mem[addr] = random_tap_word();
     end
   endtask
 
@@ -620,6 +761,16 @@ module tb_updater;
         int addr;
         addr             = tone * COEF_STRIDE + word;
         expect_mem[addr] = reference_word(coef_mem[addr], tone, word);
+      end
+    end
+    for (int addr = 0; addr < ERR_DEPTH; addr++) begin
+      expect_tap_mem[addr] = tap_mem[addr];
+    end
+    if (FEQ_TRACK_EN) begin
+      for (int tone = 0; tone < tone_count; tone++) begin
+        for (int group = 0; group < NUM_BEATS; group++) begin
+          expect_tap_mem[tone*4+group] = reference_tap_word(tap_mem[tone*4+group], tone, group);
+        end
       end
     end
   endtask
@@ -649,6 +800,21 @@ module tb_updater;
     if (sb_writes != tone_count * COEF_WORDS) begin
       fail($sformatf(
            "%s: %0d commit writes, expected %0d", label, sb_writes, tone_count * COEF_WORDS));
+    end
+    for (int addr = 0; addr < ERR_DEPTH; addr++) begin
+      if (tap_mem[addr] !== expect_tap_mem[addr]) begin
+        fail($sformatf(
+             "%s: tap word %h holds %h, expected %h",
+             label,
+             addr,
+             tap_mem[addr],
+             expect_tap_mem[addr]
+             ));
+        break;
+      end
+    end
+    if (sb_tap_writes != (FEQ_TRACK_EN ? tone_count * NUM_BEATS : 0)) begin
+      fail($sformatf("%s: %0d tap writes for %0d tones", label, sb_tap_writes, tone_count));
     end
   endtask
 
@@ -691,6 +857,8 @@ module tb_updater;
         cfg.batch_shift          <= ~cfg.batch_shift;
         cfg.leak_shift           <= ~cfg.leak_shift;
         cfg.clip_track           <= ~cfg.clip_track;
+        cfg.pilot_shift          <= ~cfg.pilot_shift;
+        cfg.feq_mu_shift         <= ~cfg.feq_mu_shift;
         @(posedge clk);
         mon_upd_valid   <= 1'b0;
         mon_upd_verdict <= held;
@@ -715,11 +883,19 @@ module tb_updater;
     end
     check_memory(tone_count, label);
     $display("%s: %0d tones, %0d cycles (%0d per tone), %0d of %0d free read slots unused", label,
-             tone_count, length, length / tone_count, sb_missed, sb_offered);
+             tone_count, length, length / tone_count, sb_missed_start + sb_missed, sb_offered);
     // Only a tone that needs a whole tone period of free slots hides the
-    // commit round trip, so small builds are not held to this.
-    if (loaded_check && COEF_WORDS >= TONE_PERIOD - CANC_BUSY && sb_missed > NUM_BEATS + 4) begin
-      fail($sformatf("%s: %0d free coefficient slots left unused", label, sb_missed));
+    // commit round trip, so small builds are not held to this. Slots before
+    // the first coefficient read are counted apart: the verdict, the setup
+    // and the first tone's tap RAM reads take about TAP_READS + 7 cycles.
+    if (loaded_check && COEF_WORDS >= TONE_PERIOD - CANC_BUSY &&
+        (sb_missed > NUM_BEATS + 4 || sb_missed_start > TAP_READS + 8)) begin
+      fail($sformatf(
+           "%s: %0d free coefficient slots left unused, %0d before the first read",
+           label,
+           sb_missed,
+           sb_missed_start
+           ));
     end
     if (loaded_check && tone_count == MAX_TONES && length > PASS_LIMIT) begin
       fail($sformatf("%s: pass of %0d cycles exceeds 8 symbols", label, length));
@@ -786,26 +962,39 @@ module tb_updater;
         mon_upd_verdict.power_est = '0;
         cfg.step_exp              = '0;
         cfg.clip_track            = 15'h7FFF;
+        cfg.pilot_shift           = 4'd0;
+        cfg.feq_mu_shift          = 4'd0;
         for (int addr = 0; addr < tone_count * 4; addr++) begin
           err_mem[addr] = random_word(1024);
+          tap_mem[addr] = random_tap_word();
         end
       end
       1: begin
         label = "directed zero";
         for (int addr = 0; addr < tone_count * 4; addr++) begin
           err_mem[addr] = '0;
+          tap_mem[addr] = random_tap_word();
         end
         for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
           coef_mem[addr] = '0;
         end
       end
       default: begin
-        label          = "directed full scale";
-        cfg.clip_track = 15'h7FFF;
-        cfg.leak_shift = 4'd1;
+        label            = "directed full scale";
+        cfg.clip_track   = 15'h7FFF;
+        cfg.leak_shift   = 4'd1;
+        cfg.pilot_shift  = 4'd14;
+        cfg.feq_mu_shift = 4'd15;
         for (int addr = 0; addr < tone_count * 4; addr++) begin
           for (int part = 0; part < 8; part++) begin
             err_mem[addr][16*part+:16] = ($urandom_range(0, 1) == 1) ? 16'h8000 : 16'h7FFF;
+          end
+          for (int lane = 0; lane < 4; lane++) begin
+            tap_mem[addr][32*lane+:32] = {
+              4'($urandom()),
+              ($urandom_range(0, 1) == 1) ? 14'h2000 : 14'h1FFF,
+              ($urandom_range(0, 1) == 1) ? 14'h2000 : 14'h1FFF
+            };
           end
         end
         for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
@@ -827,7 +1016,7 @@ module tb_updater;
     repeat (20) begin
       @(posedge clk);
       if (upd_all_pass_active || upd_store_coef_rd_req || upd_store_tap_rd_req ||
-          upd_store_commit_req || upd_store_coef_wr_en) begin
+          upd_store_commit_req || upd_store_coef_wr_en || upd_store_tap_wr_en) begin
         fail("verdict without accepted rows started a pass");
       end
     end
@@ -851,7 +1040,8 @@ module tb_updater;
       @(posedge clk);
       #0.1;
       if (upd_all_pass_active || upd_store_coef_rd_req || upd_store_tap_rd_req ||
-          upd_store_commit_req || upd_store_coef_wr_en || upd_store_pass_done) begin
+          upd_store_commit_req || upd_store_coef_wr_en || upd_store_tap_wr_en ||
+          upd_store_pass_done) begin
         fail("updater output active in reset");
       end
     end
@@ -891,33 +1081,37 @@ module tb_updater;
     if (!$value$plusargs("passes=%d", passes)) begin
       passes = 24;
     end
-    full_pass      = $test$plusargs("full_pass");
-    rst_n          = 1'b0;
-    cycle          = 0;
-    phase_q        = 0;
-    period_q       = TONE_PERIOD;
-    coef_free_q    = 1'b0;
-    tap_free_q     = 1'b0;
-    coef_v1        = 1'b0;
-    coef_v2        = 1'b0;
-    coef_v3        = 1'b0;
-    tap_v1         = 1'b0;
-    tap_v2         = 1'b0;
-    tap_v3         = 1'b0;
-    wr_v1          = 1'b0;
-    commit_armed_q = 1'b0;
-    commit_wait_q  = 0;
-    commit_now_q   = 1'b0;
-    sb_armed       = 1'b0;
-    sb_tones       = 0;
-    sb_pass        = 0;
-    sb_seen        = 0;
-    sb_writes      = 0;
-    sb_reads       = 0;
-    sb_missed      = 0;
-    sb_offered     = 0;
+    full_pass       = $test$plusargs("full_pass");
+    rst_n           = 1'b0;
+    cycle           = 0;
+    phase_q         = 0;
+    period_q        = TONE_PERIOD;
+    coef_free_q     = 1'b0;
+    tap_free_q      = 1'b0;
+    coef_v1         = 1'b0;
+    coef_v2         = 1'b0;
+    coef_v3         = 1'b0;
+    tap_v1          = 1'b0;
+    tap_v2          = 1'b0;
+    tap_v3          = 1'b0;
+    wr_v1           = 1'b0;
+    tap_wr_v1       = 1'b0;
+    commit_armed_q  = 1'b0;
+    commit_wait_q   = 0;
+    commit_now_q    = 1'b0;
+    sb_armed        = 1'b0;
+    sb_tones        = 0;
+    sb_pass         = 0;
+    sb_seen         = 0;
+    sb_writes       = 0;
+    sb_reads        = 0;
+    sb_missed       = 0;
+    sb_missed_start = 0;
+    sb_offered      = 0;
+    sb_tap_writes   = 0;
     void'($urandom(seed));
-    $display("updater test: %0d lines, %0d tones, seed %0d", NUM_LINES, MAX_TONES, seed);
+    $display("updater test: %0d lines, %0d tones, FEQ tracking %0d, seed %0d", NUM_LINES,
+             MAX_TONES, FEQ_TRACK_EN, seed);
 
     cfg             = '0;
     scales          = '0;
@@ -958,6 +1152,14 @@ module tb_updater;
     if (stat_left == 0 || stat_right == 0 || stat_nonzero == 0 || stat_sat == 0 ||
         stat_leak == 0) begin
       fail("the random settings missed a class of update");
+    end
+    if (FEQ_TRACK_EN) begin
+      $display("taps tracked %0d: parts moved %0d, saturated %0d, rounding ties %0d",
+               stat_tap_changed, stat_tap_moved, stat_tap_sat, stat_tap_tie);
+      if (stat_tap_moved == 0 || stat_tap_sat == 0 || stat_tap_tie == 0 ||
+          stat_tap_moved == 2 * stat_tap_changed) begin
+        fail("the random settings missed a class of tap update");
+      end
     end
     if (errors != 0) begin
       $fatal(1, "updater test FAILED with %0d errors", errors);
