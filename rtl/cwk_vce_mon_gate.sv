@@ -27,12 +27,12 @@ module cwk_vce_mon_gate
   // verilog_format: off
   localparam int LOG_W        = $clog2(4 * ENERGY_W);
   localparam int LIMIT_W      = LOG_W + 1;
-  localparam int BLEND_W      = ENERGY_W + 3;
   localparam int AVG_LOG2     = 3;
+  localparam int AVG_W        = LOG_W + AVG_LOG2;
+  localparam int BLEND_W      = AVG_W + AVG_LOG2;
   localparam int RUN_W        = 4;
   localparam int SEED_W       = 2;
   localparam int SEED_LAST    = 2;
-  localparam int AVG_LSB      = ENERGY_W - STAT_W;
   // verilog_format: on
 
   localparam line_set_t LINES_BUILT = line_set_t'((1 << NUM_LINES) - 1);
@@ -103,10 +103,9 @@ module cwk_vce_mon_gate
   for (genvar line = 0; line < MAX_LINES; line++) begin : g_line
     if (line < NUM_LINES) begin : g_used
       logic [ENERGY_W-1:0] energy_v0;
-      logic [ENERGY_W-1:0] energy_v1;
       logic [   LOG_W-1:0] log_energy_v1;
 
-      logic [ENERGY_W-1:0] average_q;
+      logic [   AVG_W-1:0] average_q;
       logic                seeded_q;
       logic [  SEED_W-1:0] seeds_q;
       logic [   RUN_W-1:0] run_q;
@@ -114,16 +113,17 @@ module cwk_vce_mon_gate
       logic                seeded;
       logic [  SEED_W-1:0] seeds;
       logic [   RUN_W-1:0] run;
-      logic [ENERGY_W-1:0] average;
+      logic [   AVG_W-1:0] average;
+      logic [   LOG_W-1:0] average_step;
       logic [ LIMIT_W-1:0] limit;
       logic                over;
       logic                gated;
       logic                accepted;
       logic                persist_hit;
-      logic [ENERGY_W-1:0] lowest;
+      logic [   LOG_W-1:0] lowest;
       logic [ BLEND_W-1:0] blend;
 
-      logic [ENERGY_W-1:0] average_d;
+      logic [   AVG_W-1:0] average_d;
       logic                seeded_d;
       logic [  SEED_W-1:0] seeds_d;
       logic [   RUN_W-1:0] run_d;
@@ -135,30 +135,34 @@ module cwk_vce_mon_gate
 
       always_ff @(posedge clk) begin
         if (mon_gate_valid) begin
-          energy_v1     <= energy_v0;
           log_energy_v1 <= log_quarter(energy_v0);
         end
       end
 
       // state as left by a restart of this symbol
-      assign seeded      = seeded_q && !restart_v1;
-      assign seeds       = restart_v1 ? '0 : seeds_q;
-      assign run         = restart_v1 ? '0 : run_q;
-      assign average     = restart_v1 ? '0 : average_q;
+      assign seeded = seeded_q && !restart_v1;
+      assign seeds = restart_v1 ? '0 : seeds_q;
+      assign run = restart_v1 ? '0 : run_q;
+      assign average = restart_v1 ? '0 : average_q;
 
-      // L(E) > L(A) + MARGIN, read only while seeded, so never after a restart
-      assign limit       = LIMIT_W'(log_quarter(average_q)) + LIMIT_W'(cfg_gate_margin);
-      assign over        = LIMIT_W'(log_energy_v1) > limit;
-      assign gated       = qualify_v1[line] && seeded && over;
-      assign accepted    = qualify_v1[line] && seeded && !over;
+      // 8 L(E) > A + 8 MARGIN is compared as L(E) > floor(A / 8) + MARGIN,
+      // which is the same test on integers and three bits narrower. It is
+      // read only while seeded, so never after a restart.
+      assign average_step = average_q[AVG_W-1:AVG_LOG2];
+      assign limit = LIMIT_W'(average_step) + LIMIT_W'(cfg_gate_margin);
+      assign over = LIMIT_W'(log_energy_v1) > limit;
+      assign gated = qualify_v1[line] && seeded && over;
+      assign accepted = qualify_v1[line] && seeded && !over;
       assign persist_hit = ({1'b0, run} + 1'b1) >= persist;
 
-      // While unseeded the average register holds the lowest energy since the
-      // restart, and the statistic reads zero as if the average were cleared
-      assign lowest      = (seeds == '0 || energy_v1 < average_q) ? energy_v1 : average_q;
+      // While unseeded the average register holds 8 L of the lowest energy
+      // since the restart, which is 8 L(S) because L is monotonic, and the
+      // statistic reads zero as if the average were cleared.
+      assign lowest = (seeds == '0 || log_energy_v1 < average_step) ? log_energy_v1 : average_step;
 
-      // A + floor((E - A) / 8) as floor((E + 8A - A) / 8)
-      assign blend       = BLEND_W'(energy_v1) + {average_q, AVG_LOG2'(0)} - BLEND_W'(average_q);
+      // A + floor((8 L(E) - A) / 8) as floor((8 L(E) + 8A - A) / 8)
+      assign blend = BLEND_W'({log_energy_v1, AVG_LOG2'(0)}) + {average_q, AVG_LOG2'(0)} -
+          BLEND_W'(average_q);
 
       always_comb begin
         average_d = average;
@@ -167,14 +171,14 @@ module cwk_vce_mon_gate
         run_d     = run;
         if (qualify_v1[line]) begin
           if (!seeded) begin
-            average_d = lowest;
+            average_d = {lowest, AVG_LOG2'(0)};
             seeds_d   = seeds + 1'b1;
             seeded_d  = seeds == SEED_W'(SEED_LAST);
           end else if (over) begin
-            average_d = persist_hit ? energy_v1 : average;
+            average_d = persist_hit ? {log_energy_v1, AVG_LOG2'(0)} : average;
             run_d     = persist_hit ? '0 : run + 1'b1;
           end else begin
-            average_d = ENERGY_W'(blend >> AVG_LOG2);
+            average_d = AVG_W'(blend >> AVG_LOG2);
             run_d     = '0;
           end
         end
@@ -212,7 +216,7 @@ module cwk_vce_mon_gate
       end
 
       assign gate_mon_accepted_v1[line]    = accepted;
-      assign gate_mon_energy_avg[line]     = seeded_q ? average_q[AVG_LSB+:STAT_W] : '0;
+      assign gate_mon_energy_avg[line]     = seeded_q ? STAT_W'(average_q) : '0;
       assign gate_mon_gated_count[line]    = gated_count_q;
       assign gate_mon_accepted_count[line] = accepted_count_q;
     end else begin : g_unused

@@ -230,7 +230,7 @@ module tb_ef;
   longint        m_last_end;
   longint        release_q[$];
 
-  // impulse gate state
+  // impulse gate state, average in 1/32 log2 steps
   longint        m_average[MAX_LINES];
   longint        m_seed_low[MAX_LINES];
   bit            m_seeded[MAX_LINES];
@@ -253,7 +253,8 @@ module tb_ef;
     DIR_SEED        = 1,
     DIR_IMPULSE     = 2,
     DIR_RISE        = 3,
-    DIR_WIDE_MARGIN = 4
+    DIR_WIDE_MARGIN = 4,
+    DIR_FALL        = 5
   } dir_check_e;
 
   dir_check_e dir_check;
@@ -366,32 +367,33 @@ module tb_ef;
         longint energy;
         bit     over;
         energy = longint'(s.energy[line*ENERGY_W+:ENERGY_W]);
-        over   = log_quarter(energy) > log_quarter(m_average[line]) + int'(cfg.gate_margin);
+        over   = 8 * log_quarter(energy) > m_average[line] + 8 * int'(cfg.gate_margin);
         directed_row(line, energy, m_seeded[line], over);
+        directed_shadow(line, energy);
         if (!m_seeded[line]) begin
           // seeding: the lowest of three energies
           if (m_seeds[line] == 0 || energy < m_seed_low[line]) m_seed_low[line] = energy;
           m_seeds[line]++;
           if (m_seeds[line] == 3) begin
-            m_average[line] = m_seed_low[line];
+            m_average[line] = 8 * log_quarter(m_seed_low[line]);
             m_seeded[line]  = 1;
             n_seeded++;
-            directed_seeded(line, m_average[line]);
+            directed_seeded(line, m_seed_low[line]);
           end
         end else if (over) begin
           m_gated_count[line]++;
           n_gated++;
           m_run[line]++;
           if (m_run[line] >= int'(cfg.gate_persist)) begin
-            m_average[line] = energy;
+            m_average[line] = 8 * log_quarter(energy);
             m_run[line]     = 0;
             n_rebaselines++;
           end
         end else begin
           v.accepted[line] = 1'b1;
           m_accepted_count[line]++;
-          m_average[line] = m_average[line] + floor_div8(energy - m_average[line]);
-          m_run[line]     = 0;
+          m_average[line] = m_average[line] + floor_div8(8 * log_quarter(energy) - m_average[line]);
+          m_run[line] = 0;
         end
       end
     end
@@ -550,7 +552,7 @@ module tb_ef;
       want = '0;
       if (line < NUM_LINES) begin
         want.energy_last    = STAT_W'(m_energy_last[line]);
-        want.energy_avg     = STAT_W'(m_average[line] >>> 16);
+        want.energy_avg     = STAT_W'(m_average[line]);
         want.gated_count    = STAT_W'(m_gated_count[line]);
         want.accepted_count = STAT_W'(m_accepted_count[line]);
         want.collapse_count = STAT_W'(m_collapse_last[line]);

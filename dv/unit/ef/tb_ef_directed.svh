@@ -8,6 +8,12 @@
   localparam int DIR_GATE_TONES = 32;
   localparam int DIR_RISE_SYNCS = 8;
   localparam int DIR_NEVER      = 1 << 30;
+  localparam int DIR_FALL_START = 256;
+  localparam int DIR_FALL_NUM   = 15;
+  localparam int DIR_FALL_DEN   = 16;
+  localparam int DIR_FALL_AT    = 14;
+  localparam int DIR_FALL_X     = 6;
+  localparam int DIR_LATE_SYNCS = 20;
   // verilog_format: on
 
 int n_dir_impulse_rows;
@@ -18,6 +24,26 @@ int n_dir_seed_checks;
 int n_dir_wide_rows;
 int n_dir_rise_checks;
 int n_dir_cases;
+int n_dir_fall_rows;
+int n_dir_late_gated;
+int n_dir_linear_lines;
+
+// Superseded linear-average gate, run beside the model in the falling floor
+// case. The second copy never sees the impulse symbol, so it shows what the
+// one accepted impulse did to the linear average.
+typedef struct {
+  longint average;
+  longint seed_low;
+  int     seeds;
+  int     run;
+  bit     seeded;
+  int     fall_accepted;
+  int     late_accepted;
+} dir_linear_t;
+
+dir_linear_t dir_linear[MAX_LINES];
+dir_linear_t dir_without[MAX_LINES];
+bit dir_late;
 
 // ==========================================================================
 // Intent checks on the model's gate decisions
@@ -49,6 +75,15 @@ function automatic void directed_row(input int line, input longint energy, input
         if (over) fail($sformatf("impulse row of line %0d gated under a 30 dB margin", line));
       end
     end
+    DIR_FALL: begin
+      n_dir_fall_rows++;
+      if (dir_impulse[line] && dir_late) begin
+        if (over) n_dir_late_gated++;
+        else fail($sformatf("late impulse of line %0d (energy %0d) not gated", line, energy));
+      end else if (!dir_impulse[line] && over) begin
+        fail($sformatf("floor row of line %0d (energy %0d) gated while falling", line, energy));
+      end
+    end
     default: begin
     end
   endcase
@@ -61,6 +96,45 @@ function automatic void directed_seeded(input int line, input longint average);
   if (average > 2 * dir_floor_energy || average == 0) begin
     fail($sformatf("line %0d seeded with %0d, floor about %0d", line, average, dir_floor_energy));
   end
+endfunction
+
+// One qualifying row of the linear gate, returning whether it was accepted
+function automatic bit linear_gate(inout dir_linear_t state, input longint energy);
+  bit over;
+  if (!state.seeded) begin
+    if (state.seeds == 0 || energy < state.seed_low) state.seed_low = energy;
+    state.seeds++;
+    if (state.seeds == 3) begin
+      state.average = state.seed_low;
+      state.seeded  = 1;
+    end
+    return 0;
+  end
+  over = log_quarter(energy) > log_quarter(state.average) + int'(cfg.gate_margin);
+  if (over) begin
+    state.run++;
+    if (state.run >= int'(cfg.gate_persist)) begin
+      state.average = energy;
+      state.run     = 0;
+    end
+  end else begin
+    state.average = state.average + floor_div8(energy - state.average);
+    state.run     = 0;
+  end
+  return !over;
+endfunction
+
+function automatic void directed_shadow(input int line, input longint energy);
+  bit accepted;
+  if (dir_check != DIR_FALL) return;
+  accepted = linear_gate(dir_linear[line], energy);
+  if (dir_impulse[line] && accepted) begin
+    if (dir_late) dir_linear[line].late_accepted++;
+    else dir_linear[line].fall_accepted++;
+  end
+  if (dir_impulse[line] && !dir_late) return;
+  accepted = linear_gate(dir_without[line], energy);
+  if (dir_impulse[line] && accepted) dir_without[line].late_accepted++;
 endfunction
 
 // ==========================================================================
@@ -271,6 +345,91 @@ task automatic dir_restart(input int impulse_percent, input bit joining_only);
   dir_sync(1'b0, 1'b0);
 endtask
 
+// A sync symbol with every line at one of two noise amplitudes
+task automatic dir_level_sync(input int floor_amplitude, input int impulse_amplitude);
+  int tones;
+  tones = (DIR_GATE_TONES < MAX_TONES) ? DIR_GATE_TONES : MAX_TONES;
+  for (int line = 0; line < MAX_LINES; line++) begin
+    dir_amplitude[line] = dir_impulse[line] ? impulse_amplitude : floor_amplitude;
+  end
+  dir_symbol(1'b1, tones, 1'b0, 1'b0, chance(50));
+  for (int line = 0; line < MAX_LINES; line++) begin
+    dir_amplitude[line] = DIR_FLOOR;
+  end
+endtask
+
+// The floor falls by about 0.56 dB a sync symbol from 12 dB above its end
+// value, and one impulse 15.6 dB above it comes in mid-fall. The linear
+// average accepts it and is then carried up by the 20 dB impulses that
+// follow, which the log average keeps gating.
+task automatic dir_falling_floor();
+  int     tones;
+  int     amplitude;
+  int     step;
+  longint saved_floor;
+
+  tones       = (DIR_GATE_TONES < MAX_TONES) ? DIR_GATE_TONES : MAX_TONES;
+  saved_floor = dir_floor_energy;
+  dir_check   = DIR_NONE;
+  dir_clear_impulses();
+  dir_change_sets(1'b0);
+  if ((dir_effective | dir_joining) == '0) dir_effective[0] = 1'b1;
+  for (int line = 0; line < MAX_LINES; line++) begin
+    dir_linear[line]  = '{default: 0};
+    dir_without[line] = '{default: 0};
+  end
+
+  // seeding at the high floor
+  dir_floor_energy = longint'(tones) * 2 * DIR_FALL_START * (DIR_FALL_START + 1) / 3;
+  dir_check        = DIR_FALL;
+  dir_late         = 1'b0;
+  for (int n = 0; n < 3; n++) begin
+    dir_level_sync(DIR_FALL_START, DIR_FALL_START);
+  end
+
+  // falling floor with one impulse
+  amplitude = DIR_FALL_START;
+  step      = 0;
+  while (amplitude > DIR_FLOOR) begin
+    amplitude = amplitude * DIR_FALL_NUM / DIR_FALL_DEN;
+    if (amplitude < DIR_FLOOR) amplitude = DIR_FLOOR;
+    step++;
+    for (int line = 0; line < MAX_LINES; line++) begin
+      dir_impulse[line] = step == DIR_FALL_AT;
+    end
+    dir_level_sync(amplitude, amplitude * DIR_FALL_X);
+  end
+
+  // 20 dB impulses on every other sync symbol at the final floor
+  dir_late = 1'b1;
+  for (int n = 0; n < DIR_LATE_SYNCS; n++) begin
+    for (int line = 0; line < MAX_LINES; line++) begin
+      dir_impulse[line] = n % 2 == 1;
+    end
+    dir_level_sync(DIR_FLOOR, DIR_IMPULSE_AMP);
+  end
+  dir_clear_impulses();
+  dir_late  = 1'b0;
+  dir_check = DIR_NONE;
+
+  // the case must build the hazard for the linear average
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (dir_effective[line] || dir_joining[line]) begin
+      if (dir_linear[line].fall_accepted != 1) begin
+        fail($sformatf("falling floor: linear gate refused line %0d mid-fall impulse", line));
+      end
+      if (dir_without[line].late_accepted != 0) begin
+        fail($sformatf("falling floor: line %0d passes without the mid-fall impulse", line));
+      end
+      if (dir_linear[line].late_accepted > 0) n_dir_linear_lines++;
+    end
+  end
+  if (n_dir_linear_lines == 0) begin
+    fail("falling floor: the linear average gated every late impulse on every line");
+  end
+  dir_floor_energy = saved_floor;
+endtask
+
 // ==========================================================================
 // Impulse gate cases
 // ==========================================================================
@@ -333,6 +492,9 @@ task automatic directed_gate();
 
   cfg.gate_persist = 4'd4;
   dir_check        = DIR_NONE;
+
+  // an impulse taken in while the floor falls
+  dir_falling_floor();
 endtask
 
 // ==========================================================================
@@ -452,9 +614,12 @@ function automatic void directed_report();
            n_dir_impulse_rows, n_dir_impulse_gated, n_dir_floor_rows, n_dir_floor_accepted);
   $display("tb_ef: directed seed checks %0d, wide-margin impulse rows %0d, rise checks %0d",
            n_dir_seed_checks, n_dir_wide_rows, n_dir_rise_checks);
+  $display("tb_ef: directed falling floor rows %0d, late impulses gated %0d, linear lines %0d",
+           n_dir_fall_rows, n_dir_late_gated, n_dir_linear_lines);
   $display("tb_ef: directed collapse cases %0d", n_dir_cases);
   if (n_dir_impulse_rows == 0 || n_dir_floor_rows == 0 || n_dir_seed_checks == 0 ||
-        n_dir_wide_rows == 0 || n_dir_rise_checks == 0 || n_dir_cases == 0) begin
+        n_dir_wide_rows == 0 || n_dir_rise_checks == 0 || n_dir_cases == 0 ||
+        n_dir_late_gated == 0) begin
     fail("a directed case did not run");
   end
 endfunction
