@@ -772,7 +772,10 @@ up the next access while one is busy. An address is outside the RAM at or
 above MAX_TONES x S words for the coefficient RAM and MAX_TONES x 8 words for
 the tap RAM. A host write to a coefficient word of a tone that is in flight, or
 that the running pass has read and not yet committed, waits until the tone
-leaves flight and its commit ends, so the host value is the one that stays.
+leaves flight and its commit ends, so the host value is the one that stays. A host
+write to a tap word of region 0 likewise waits while its tone is in flight or
+has a pending commit, and, with FEQ tracking, while the running pass has read
+the tone's taps and not yet committed the tone.
 
 10 Requests That Meet
 =====================

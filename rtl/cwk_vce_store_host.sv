@@ -196,16 +196,43 @@ module cwk_vce_store_host
   logic                         write_go;
   logic                         read_return;
 
-  assign host_tone = reg_store_host_addr[COEF_STRIDE_LOG2+:TONE_W];
+  assign host_tone = reg_store_host_ram ? reg_store_host_addr[GROUP_W+:TONE_W]
+                                        : reg_store_host_addr[COEF_STRIDE_LOG2+:TONE_W];
   assign query_tone[QUERY_HOST] = host_tone;
   assign query_tone[QUERY_FILL] = fill_tone_q;
+
+  // Host tap lock
+  // A tap word is read by every beat of its tone while the tone is in flight,
+  // and with FEQ tracking the pass rewrites it at the tone's commit, so a host
+  // write to region 0 waits for both.
+  // The pass reads a tone's taps at most two tones ahead of its first
+  // coefficient read, so the window reaches three tones past read_below.
+  localparam int TAP_READ_AHEAD = 3;
+
+  logic host_tap_taps;
+  logic tap_locked;
+
+  assign host_tap_taps = !reg_store_host_addr[TAP_ADDR_W-1];
+
+  always_comb begin
+    tap_locked = ing_store_flight_start && (ing_store_flight_tone == host_tone);
+    for (int slot = 0; slot < FLIGHT_SLOTS; slot++) begin
+      tap_locked |= flight_host_valid[slot] && (flight_host_tone[slot] == host_tone);
+    end
+    tap_locked |= flight_host_commit_pending && (flight_host_commit_tone == host_tone);
+    tap_locked |= FEQ_TRACK_EN && upd_store_pass_active
+               && ({1'b0, host_tone} >= upd_store_commit_below)
+               && ({1'b0, host_tone} < upd_store_read_below + TONE_CNT_W'(TAP_READ_AHEAD));
+  end
+
   assign host_waiting = (state_q == HOST_WAIT);
 
   assign read_go       = host_waiting && !reg_store_host_write
                       && (reg_store_host_ram ? !tap_rd_taken : !coef_rd_taken);
   assign coef_write_go = host_waiting && reg_store_host_write && !reg_store_host_ram
                       && !coef_wr_taken && !fill_go && !query_locked[QUERY_HOST];
-  assign tap_write_go = host_waiting && reg_store_host_write && reg_store_host_ram && !tap_wr_taken;
+  assign tap_write_go = host_waiting && reg_store_host_write && reg_store_host_ram && !tap_wr_taken
+                     && !(host_tap_taps && tap_locked);
   assign write_go = coef_write_go || tap_write_go;
   assign read_return = (state_q == HOST_READ) && (read_age_q == READ_AGE_W'(RAM_RD_LAT));
 
