@@ -78,19 +78,26 @@ its own; the four lanes share one coefficient read at address
 t x S + b x (4G-1) + c, issued RAM_RD_LAT cycles before the lanes need it.
 Every tone is followed by one cycle with no coefficient read.
 
-``canc_ing_lanes_free`` is registered. When it is high in cycle a, a first
-beat admitted in cycle a finds the lanes and the free cycle done when it
-arrives in cycle a + CANC_LEAD. It is low while the open tone still expects a
-beat.
+``canc_ing_lanes_free`` is a registered pulse. When it is high in cycle a, a
+first beat admitted in cycle a finds the lanes and the free cycle done when it
+arrives in cycle a + CANC_LEAD. Because the canceller does not see admissions,
+it holds the flag low for CANC_LEAD cycles after each pulse, and it is low
+while the open tone still expects a beat. The ingress holds a beat that opens a
+tone at the port until its own estimate of the lanes' remaining work is at most
+five cycles, so a source that never pauses does not queue tones inside the
+block.
 
-``canc_store_flight_end`` pulses with the tone's index in the cycle the
-canceller issues its last coefficient read, or in the cycle it abandons a tone
-on an abort marker. After that cycle it issues no read of the tone.
+A beat's first coefficient read is issued in the cycle its slot arrives.
+``canc_store_flight_end`` is combinational. It is high with the tone's index in
+the cycle the canceller issues the tone's last coefficient read, or in the
+cycle an abort marker arrives. After that cycle no read of the tone is issued.
 
 The canceller emits results as ``result_t`` records, one a cycle: the G
 result beats of a finished tone on consecutive cycles, one record with
 ``aborted`` for an abandoned tone, and each symbol-end marker in order after
-the results of the tones before it. Nothing downstream stalls the results.
+the results of the tones before it. The ``last`` bit marks group G-1 of a
+tone. Abort and symbol-end records copy tone, group, sync and symbol from the
+slot that carried the marker. Nothing downstream stalls the results.
 
 2.4 Egress
 ----------
@@ -161,9 +168,20 @@ The error former watches the result stream. On a sync symbol it forms the
 errors of every result beat, writes the error word to region 1 of the tap RAM
 in the cycle after the beat (the error buffer write always wins its port),
 sums error energy and output power per line, and at the symbol-end marker
-sends its summary to the monitor. The monitor forms the verdict and power
-estimate and sends the verdict to the updater, which starts a pass when any row
-is accepted.
+sends its summary to the monitor four cycles after the symbol-end record. The
+summary is valid only in its ``ef_mon_valid`` cycle. The monitor forms the
+verdict and power estimate two cycles later and sends the verdict to the
+updater, which starts a pass when any row is accepted.
+
+The updater raises ``upd_all_pass_active`` two cycles after the verdict and
+drops it in the cycle of ``upd_store_pass_done``, one cycle after the last
+commit write. Per tone it reads the G error words, then with FEQ tracking the G
+tap words, at most two tones ahead of the tone's first coefficient read.
+``upd_store_read_below`` steps in the cycle after the grant of a tone's first
+coefficient read, and ``upd_store_commit_below`` in the cycle after a commit's
+last write. The store counts the committed tone itself in that last write
+cycle, so a beat let through as the lock drops already takes the new epoch.
+A commit's G tap words are written in its first G write cycles.
 
 ``mon_lc_counts_final`` is high when the monitor has processed the symbol-end
 marker of every symbol that has started. A line's ``mon_lc_collapse`` pulse
