@@ -1,0 +1,212 @@
+# ============================================================================
+# Makefile : lint, elaboration and tests of the block
+# ============================================================================
+
+SHELL := /bin/bash
+
+BUILD_DIR := build
+TB_DIR    := $(BUILD_DIR)/tb
+LOG_DIR   := $(TB_DIR)/logs
+UNIT_DIR  := $(BUILD_DIR)/unit
+RESULTS   := $(BUILD_DIR)/results.txt
+NPROC     := $(shell nproc 2>/dev/null || echo 2)
+
+# SIM selects the simulator of test-one: verilator, or the event simulator
+# named in the tools include.
+SIM  ?= verilator
+TEST ?= smoke
+CFG  ?= default
+SEED ?= 1
+
+include tools/tools.mk
+
+# ============================================================================
+# Sources and builds
+# ============================================================================
+RTL_LIST     := rtl/cwk_vce.f
+RTL_MIN_LIST := rtl/cwk_vce_min.f
+CHK_LIST     := rtl/cwk_vce_chk.f
+TB_LIST      := dv/tb/cwk_vce_tb.f
+RTL_WAIVERS  := rtl/cwk_vce_lint.vlt
+TB_WAIVERS   := dv/tb/cwk_vce_tb.vlt
+TEST_LIST    := dv/tests/tests.txt
+KNOWN_ISSUES := dv/tests/known_issues.txt
+
+RTL_SOURCES   := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) $(RTL_WAIVERS)
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) $(TB_WAIVERS)
+MODEL_C       := $(wildcard dv/model/cwk_vce_model*.c)
+MODEL_SOURCES := $(MODEL_C) $(wildcard dv/model/*.h)
+
+# Shipped builds and the reduced sizes of the test runs
+CONFIGS         := default min l2t4 l8
+LIST_default    := $(RTL_LIST)
+LIST_min        := $(RTL_MIN_LIST)
+LIST_l2t4       := $(RTL_LIST)
+LIST_l8         := $(RTL_LIST)
+DEFINES_default :=
+DEFINES_min     :=
+DEFINES_l2t4    := +define+CWK_VCE_NUM_LINES=2 +define+CWK_VCE_MAX_TONES=4
+DEFINES_l8      := +define+CWK_VCE_NUM_LINES=8
+
+# ============================================================================
+# Lint
+# ============================================================================
+VERILATOR_LINT := verilator --lint-only -Wall --timescale 1ns/1ps
+SLANG_LINT     := slang -q --timescale 1ns/1ps
+
+.PHONY: lint lint-rtl lint-tb
+lint: lint-rtl lint-tb
+
+lint-rtl:
+	@for config in default min; do \
+	  list=$(RTL_LIST); [ $$config = min ] && list=$(RTL_MIN_LIST); \
+	  echo "lint: $$config build"; \
+	  $(VERILATOR_LINT) $(RTL_WAIVERS) -f $$list --top-module cwk_vce || exit 1; \
+	  $(SLANG_LINT) -f $$list --top cwk_vce || exit 1; \
+	done
+
+# The testbench with the design and the bound checkers
+lint-tb:
+	@echo "lint: testbench"
+	@$(VERILATOR_LINT) --timing $(RTL_WAIVERS) $(TB_WAIVERS) -f $(RTL_LIST) -f $(CHK_LIST) \
+	  -f $(TB_LIST) --top-module tb
+	@$(SLANG_LINT) -f $(RTL_LIST) -f $(CHK_LIST) -f $(TB_LIST) --top tb
+
+# ============================================================================
+# Elaboration by synthesis lint
+# ============================================================================
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for config in default min; do \
+	  list=$(RTL_LIST); [ $$config = min ] && list=$(RTL_MIN_LIST); \
+	  log=$(BUILD_DIR)/elab/$$config.log; \
+	  echo "elab: $$config build"; \
+	  if ! $(call SYNTH_LINT,$$list) > $$log 2>&1; then cat $$log; exit 1; fi; \
+	  grep -E "^(Warning|Error)" $$log || true; \
+	done
+
+# ============================================================================
+# Reference model
+# ============================================================================
+VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+MODEL_BUILD_DIR      := $(TB_DIR)/model
+MODEL_LIB      := $(MODEL_BUILD_DIR)/libcwk_vce_model.a
+MODEL_OBJECTS  := $(patsubst dv/model/%.c,$(MODEL_BUILD_DIR)/%.o,$(MODEL_C))
+
+$(MODEL_BUILD_DIR)/%.o: dv/model/%.c $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CC) -O2 -fPIC -std=c99 -Wall -Werror -I$(VERILATOR_ROOT)/include/vltstd -Idv/model -c $< -o $@
+
+$(MODEL_LIB): $(MODEL_OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+# ============================================================================
+# Testbench builds
+# ============================================================================
+VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+                 --x-initial unique --x-assign unique --top-module tb -O3
+
+$(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(MODEL_LIB)
+	@mkdir -p $(@D)
+	@echo "build: testbench for $* in verilator"
+	@$(VERILATOR_SIM) $(DEFINES_$*) $(RTL_WAIVERS) $(TB_WAIVERS) -f $(LIST_$*) -f $(CHK_LIST) \
+	  -f $(TB_LIST) $(abspath $(MODEL_LIB)) -Mdir $(@D) -o Vtb -j $(NPROC) \
+	  > $(TB_DIR)/vl_$*.build.log 2>&1 || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
+
+# ============================================================================
+# Top-level tests
+# ============================================================================
+# Each line of the test list names a test, a build, a simulator and a seed,
+# followed by optional plusargs. A log ends with the exit status.
+TEST_IDS := $(shell awk '!/^\#/ && NF >= 4 {print $$1 "." $$2 "." $$3 "." $$4}' $(TEST_LIST))
+TEST_LOGS := $(TEST_IDS:%=$(LOG_DIR)/%.log)
+TEST_TIMEOUT := 600
+
+field = $(word $(2),$(subst ., ,$(1)))
+test_prereq = $(if $(filter verilator,$(call field,$(1),3)),$(TB_DIR)/vl_$(call field,$(1),2)/Vtb,$(RTL_SOURCES) $(TB_SOURCES) $(MODEL_SOURCES))
+test_plusargs = $(shell awk '!/^\#/ && $$1 "." $$2 "." $$3 "." $$4 == "$(1)" {for (i = 5; i <= NF; i++) printf "%s ", $$i}' $(TEST_LIST))
+sim_files = $(DEFINES_$(1)) -f $(LIST_$(1)) -f $(CHK_LIST) -f $(TB_LIST)
+
+.SECONDEXPANSION:
+$(LOG_DIR)/%.log: $$(call test_prereq,$$*) $(TEST_LIST)
+	@mkdir -p $(@D)
+	@rc=0; \
+	if [ "$(call field,$*,3)" = verilator ]; then \
+	  timeout $(TEST_TIMEOUT) $(TB_DIR)/vl_$(call field,$*,2)/Vtb +TEST=$(call field,$*,1) \
+	    +SEED=$(call field,$*,4) +verilator+seed+$(call field,$*,4) +verilator+rand+reset+2 +verilator+error+limit+50 \
+	    $(call test_plusargs,$*) > $@.tmp 2>&1 || rc=$$?; \
+	else \
+	  timeout $(TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call sim_files,$(call field,$*,2)),$(MODEL_C) -I dv/model,$(call field,$*,4),+TEST=$(call field,$*,1) +SEED=$(call field,$*,4) $(call test_plusargs,$*)) \
+	    > $@.tmp 2>&1 || rc=$$?; \
+	fi; \
+	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
+	grep -h "^RESULT" $@ | sed "s/^/$*: /" || true; \
+	echo "ran: $* (exit $$rc)"
+
+.PHONY: top-tests
+top-tests: $(TEST_LOGS)
+
+# One test alone: make test-one TEST=name CFG=build SIM=simulator SEED=n
+.PHONY: test-one
+test-one:
+	@rm -f $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
+	@$(MAKE) --no-print-directory $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
+	@tail -5 $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
+
+# ============================================================================
+# Unit tests
+# ============================================================================
+# A unit folder under dv/unit, and the model folder, bring a make fragment
+# (*.mk or Makefile.frag) whose first target ending in test runs from the
+# repository root.
+UNIT_FOLDERS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))) model
+
+UNIT_LOGS := $(UNIT_FOLDERS:%=$(UNIT_DIR)/%.log)
+
+$(UNIT_DIR)/%.log: FORCE
+	@mkdir -p $(@D)
+	@folder=dv/unit/$*; [ $* = model ] && folder=dv/model; \
+	fragment=$$(ls $$folder/*.mk $$folder/Makefile.frag 2>/dev/null | head -1); \
+	target=""; \
+	if [ -n "$$fragment" ]; then \
+	  target=$$(grep -oE '^[A-Za-z0-9_.-]+test:' $$fragment | head -1 | tr -d ':'); \
+	fi; \
+	if [ -z "$$target" ]; then \
+	  echo "no make fragment with a test target in $$folder" > $@; echo "EXIT 2" >> $@; \
+	else \
+	  rc=0; $(MAKE) --no-print-directory -f $$fragment $$target > $@.tmp 2>&1 || rc=$$?; \
+	  echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
+	fi; \
+	echo "ran: unit.$* ($$(tail -n 1 $@))"
+
+.PHONY: unit-tests FORCE
+unit-tests: $(UNIT_LOGS)
+
+# ============================================================================
+# Test summary
+# ============================================================================
+# Known failures are counted as failed and reported, but do not fail the
+# target.
+.PHONY: test
+test:
+	@$(MAKE) --no-print-directory -k -j $(NPROC) unit-tests top-tests || true
+	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) \
+	  $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
+	  $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+# A missing tool fails here rather than as a skipped step.
+.PHONY: tool-versions
+tool-versions:
+	@verilator --version
+	@slang --version
+	@$(SIMULATOR_VERSION)
+	@$(SYNTH_LINT_VERSION)
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD_DIR)
