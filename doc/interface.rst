@@ -327,7 +327,7 @@ is not a command and raises no event.
    ======  =======  =========================  ======================================
    0       JOIN     IDLE, FROZEN               Line joins the next join batch
    1       REJOIN   IDLE, FROZEN               ACTIVE, with the coefficients in RAM
-   2       LEAVE    ACTIVE                     FROZEN, coefficients kept
+   2       LEAVE    ACTIVE, JOINING            FROZEN, coefficients kept
    3       MASK     any                        Mask bit set
    4       UNMASK   any                        Mask bit cleared
    ======  =======  =========================  ======================================
@@ -335,7 +335,8 @@ is not a command and raises no event.
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
 batch runs. Join batches and row clears are specified in Section 7.4 and the
 joining estimator in Section 8.7. Neither is built yet, so this release
-refuses every JOIN with CMD_ERROR.
+refuses every JOIN with CMD_ERROR. A JOINING line that receives LEAVE goes to
+IDLE instead (Section 7.4).
 
 7.3 Leaving in Disorder
 -----------------------
@@ -343,10 +344,11 @@ refuses every JOIN with CMD_ERROR.
 When the robustness monitor finds that a line has left in disorder, an ACTIVE
 line goes to FROZEN in the next cycle and raises LEAVE_DISORDER. Its
 coefficients and its mask bit are kept, and it stays in the effective set
-until the next symbol boundary. No symbol boundary falls in the cycle of the
-finding. A finding for a line that is not ACTIVE changes nothing. An operation
-pending for the line still acts at the boundary, so a pending LEAVE leaves it
-FROZEN and a pending MASK sets its mask bit.
+until the next symbol boundary. A finding in the cycle of a symbol boundary
+takes effect before that boundary forms its effective set. A finding for a line
+that is not ACTIVE changes nothing. An operation pending for the line still
+acts at the boundary, so a pending LEAVE leaves it FROZEN and a pending MASK
+sets its mask bit.
 
 7.4 Join Batches and Row Clears
 -------------------------------
@@ -618,7 +620,9 @@ The APB4 slave answers every access in the first cycle of its access phase
 with PREADY high. PREADY is low while the block is in reset and in the first
 cycle after it, so an access phase that is already waiting when reset ends
 completes in the second cycle. A read returns the register's value in the cycle
-of its access phase, and a write takes effect at the end of that cycle.
+before PREADY rises, which is the setup phase or, for an access phase that
+waited across the end of reset, the first cycle after reset. A write takes
+effect at the end of its access phase.
 
 Registers are decoded on PADDR[11:2], and an address with PADDR[1:0] not zero
 is unmapped. PSLVERR is raised for unmapped addresses, writes to read-only
@@ -698,10 +702,10 @@ The writes in the table below are refused with PSLVERR and change nothing.
 
 .. table:: Refused writes
 
-   ===============  ==================================================================
+   ===============  ================================================================================
    Register         Refused when
-   ===============  ==================================================================
-   TONE_COUNT       value 0 or above MAX_TONES, or a zero fill is running
+   ===============  ================================================================================
+   TONE_COUNT       value 0 or above MAX_TONES, a zero fill is running, or a raised count is pending
    SYNC_PERIOD      SYNC_LOG2 below 4 (a period under 16 symbols) or above 12
    PILOT_SHIFT      value 15
    PILOT_SEED       value 0
@@ -709,7 +713,11 @@ The writes in the table below are refused with PSLVERR and change nothing.
    HOST_CMD         an access is busy, the address is outside the RAM, or a strobe low
    GATE             persistence 0
    TONE_SCALE0-15   any line is JOINING or ACTIVE
-   ===============  ==================================================================
+   ===============  ================================================================================
+
+A raised count is pending from its write until the cycle after TONE_COUNT_CUR
+first shows it. The zero fill, a busy host access and the scale lock are
+judged in the access phase, the other checks on the value written.
 
 BUILD holds NUM_LINES in [4:0], MAX_TONES in [20:8], JOIN_EN in bit 24 and
 FEQ_TRACK_EN in bit 25.
@@ -811,9 +819,9 @@ word or resource is given in the table below.
 
 TONE_COUNT takes effect at a symbol boundary. When it rises, the block first
 zeroes the coefficient words of the added tones, with the ZERO_FILL status bit
-set, and the new count applies from the first symbol boundary after that.
-TONE_COUNT_CUR shows the count that the next boundary will apply. Software loads
-the added tones' taps before it raises the count.
+(STATUS bit 0) set, and the new count applies from the first symbol boundary
+after that. TONE_COUNT_CUR shows the count that the next boundary will apply.
+Software loads the added tones' taps before it raises the count.
 
 12 Reset
 ========

@@ -21,6 +21,8 @@ rtl/cwk_vce_line_ctrl.sv
 rtl/cwk_vce_mon_collapse.sv
 rtl/cwk_vce_mon_gate.sv
 rtl/cwk_vce_monitor.sv
+rtl/cwk_vce_regs_cfg.sv
+rtl/cwk_vce_regs_host.sv
 rtl/cwk_vce_regs.sv
 rtl/cwk_vce_regs_counters.sv
 rtl/cwk_vce_store_flight.sv
