@@ -19,6 +19,7 @@ CFG  ?= default
 SEED ?= 1
 
 include tools/tools.mk
+include tools/synth.mk
 
 # ============================================================================
 # Sources and builds
@@ -195,6 +196,16 @@ test:
 	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) \
 	  $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
 	  $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
+
+# ============================================================================
+# Mutants
+# ============================================================================
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
+# against its unit's test. Survivors fail the target unless waived with a
+# reason in dv/mutants/waivers.tsv.
+.PHONY: mutants
+mutants:
+	@python3 scripts/mutants.py run --jobs $(NPROC)
 
 # ============================================================================
 # Housekeeping
