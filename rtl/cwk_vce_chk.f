@@ -13,3 +13,4 @@ rtl/chk/cwk_vce_line_ctrl_chk.sv
 rtl/chk/cwk_vce_monitor_chk.sv
 rtl/chk/cwk_vce_regs_chk.sv
 rtl/chk/cwk_vce_updater_chk.sv
+formal/top/cwk_vce_formal_sva.sv

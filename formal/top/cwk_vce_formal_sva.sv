@@ -1,0 +1,368 @@
+// ============================================================================
+// cwk_vce_formal_sva.sv : block-level ordering, epoch and progress checks
+// ============================================================================
+
+module cwk_vce_formal_sva
+  import cwk_vce_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // streams
+    input logic                   s_axis_tvalid,
+    input logic                   s_axis_tready,
+    input logic [     DATA_W-1:0] s_axis_tdata,
+    input logic [ TUSER_IN_W-1:0] s_axis_tuser,
+    input logic                   s_axis_tlast,
+    input logic                   m_axis_tvalid,
+    input logic                   m_axis_tready,
+    input logic [     DATA_W-1:0] m_axis_tdata,
+    input logic [TUSER_OUT_W-1:0] m_axis_tuser,
+    input logic                   m_axis_tlast,
+
+    // Only the tone field of write addresses and entries is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // RAM ports
+    input logic                   coef_ram_rd_en,
+    input logic [COEF_ADDR_W-1:0] coef_ram_rd_addr,
+    input logic                   coef_ram_wr_en,
+    input logic [COEF_ADDR_W-1:0] coef_ram_wr_addr,
+    input logic                   tap_ram_rd_en,
+    input logic [ TAP_ADDR_W-1:0] tap_ram_rd_addr,
+
+    // flight, order and commit events
+    input logic                         ing_store_flight_start,
+    input logic       [     TONE_W-1:0] ing_store_flight_tone,
+    input logic                         canc_store_flight_end,
+    input logic       [     TONE_W-1:0] canc_store_flight_tone,
+    input logic                         canc_store_rd_en,
+    input logic       [COEF_ADDR_W-1:0] canc_store_rd_addr,
+    input logic                         ing_store_rd_en,
+    input logic       [ TAP_ADDR_W-1:0] ing_store_rd_addr,
+    input logic                         ing_egr_push,
+    input egr_entry_t                   ing_egr_entry,
+    input logic                         upd_store_commit_req,
+    input logic                         store_upd_commit_gnt,
+    input logic       [     TONE_W-1:0] store_ing_commit_tone,
+    input logic                         upd_store_tap_wr_en,
+    input logic       [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
+    input logic                         upd_store_pass_done,
+    input logic                         reg_store_host_req,
+    input logic                         store_reg_host_done
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ==========================================================================
+  // Bounds
+  // ==========================================================================
+  localparam int INSIDE_MAX = EGR_DEPTH + 3;
+  localparam int INSIDE_W = $clog2(INSIDE_MAX + 1);
+  localparam int ENTRIES_MAX = EGR_DEPTH + 1;
+  localparam int FLIGHT_MAX = 3;
+  localparam int FLIGHT_W = 3;
+  localparam int COMMIT_BOUND = 16;
+  localparam int HOST_BOUND = 64;
+  localparam int WAIT_W = 8;
+
+  tuser_out_t out_user;
+  logic       in_accept;
+  logic       out_accept;
+
+  assign out_user   = tuser_out_t'(m_axis_tuser);
+  assign in_accept  = s_axis_tvalid && s_axis_tready;
+  assign out_accept = m_axis_tvalid && m_axis_tready;
+
+  // ==========================================================================
+  // Stream scoreboard
+  // ==========================================================================
+  // Every accepted beat is queued with its sideband and data, and egress
+  // must present the queue head.
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    tuser_in_t         user;
+    logic              last;
+  } seen_beat_t;
+
+  localparam int SEEN_DEPTH = 32;
+  localparam int SEEN_PTR_W = $clog2(SEEN_DEPTH);
+
+  seen_beat_t                  seen_q    [SEEN_DEPTH];
+  logic       [SEEN_PTR_W-1:0] seen_wr_q;
+  logic       [SEEN_PTR_W-1:0] seen_rd_q;
+  logic       [  INSIDE_W-1:0] inside_q;
+  seen_beat_t                  seen_head;
+
+  assign seen_head = seen_q[seen_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_wr_q <= '0;
+      seen_rd_q <= '0;
+      inside_q  <= '0;
+    end else begin
+      if (in_accept) seen_wr_q <= seen_wr_q + SEEN_PTR_W'(1);
+      if (out_accept) seen_rd_q <= seen_rd_q + SEEN_PTR_W'(1);
+      inside_q <= inside_q + INSIDE_W'(in_accept) - INSIDE_W'(out_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_accept) begin
+      seen_q[seen_wr_q] <= {s_axis_tdata, tuser_in_t'(s_axis_tuser), s_axis_tlast};
+    end
+  end
+
+  a_stream_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) out_accept |-> inside_q != '0);
+
+  a_stream_inside_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inside_q <= INSIDE_W'(INSIDE_MAX));
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_accept |-> (out_user.in == seen_head.user) && (m_axis_tlast == seen_head.last));
+
+  a_stream_bypass_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_accept && out_user.bypass |-> m_axis_tdata == seen_head.data);
+
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  // ==========================================================================
+  // Order entries carry their epoch tag to egress
+  // ==========================================================================
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic               bypass;
+  } seen_entry_t;
+
+  seen_entry_t                  entry_q    [SEEN_DEPTH];
+  logic        [SEEN_PTR_W-1:0] entry_wr_q;
+  logic        [SEEN_PTR_W-1:0] entry_rd_q;
+  logic        [  INSIDE_W-1:0] entries_q;
+  seen_entry_t                  entry_head;
+
+  assign entry_head = entry_q[entry_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_wr_q <= '0;
+      entry_rd_q <= '0;
+      entries_q  <= '0;
+    end else begin
+      if (ing_egr_push) entry_wr_q <= entry_wr_q + SEEN_PTR_W'(1);
+      if (out_accept) entry_rd_q <= entry_rd_q + SEEN_PTR_W'(1);
+      entries_q <= entries_q + INSIDE_W'(ing_egr_push) - INSIDE_W'(out_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_egr_push) begin
+      entry_q[entry_wr_q] <= {ing_egr_entry.epoch, ing_egr_entry.bypass};
+    end
+  end
+
+  a_entry_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) out_accept |-> entries_q != '0);
+
+  a_entry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entries_q <= INSIDE_W'(ENTRIES_MAX)) && (entries_q <= inside_q));
+
+  a_entry_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_accept |-> (out_user.epoch == entry_head.epoch) && (!entry_head.bypass || out_user.bypass));
+
+  // ==========================================================================
+  // Flight set per tone
+  // ==========================================================================
+  logic [FLIGHT_W-1:0] tone_flights_q[MAX_TONES];
+  logic [FLIGHT_W-1:0] all_flights_q;
+  logic                committed_q   [MAX_TONES];
+  logic [ EPOCH_W-1:0] epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_flights_q <= '0;
+      epoch_q       <= '0;
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        tone_flights_q[tone] <= '0;
+        committed_q[tone]    <= 1'b0;
+      end
+    end else begin
+      all_flights_q <= all_flights_q + FLIGHT_W'(ing_store_flight_start)
+                       - FLIGHT_W'(canc_store_flight_end);
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        tone_flights_q[tone] <= tone_flights_q[tone]
+            + FLIGHT_W'(ing_store_flight_start && (ing_store_flight_tone == TONE_W'(tone)))
+            - FLIGHT_W'(canc_store_flight_end && (canc_store_flight_tone == TONE_W'(tone)));
+      end
+      if (upd_store_pass_done) begin
+        epoch_q <= epoch_q + EPOCH_W'(1);
+        for (int tone = 0; tone < MAX_TONES; tone++) committed_q[tone] <= 1'b0;
+      end else if (store_upd_commit_gnt) begin
+        committed_q[store_ing_commit_tone] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic in_flight(input logic [TONE_W-1:0] tone);
+    return (tone_flights_q[tone] != '0)
+           || (ing_store_flight_start && (ing_store_flight_tone == tone));
+  endfunction
+
+  // flight seen by the RAM port, one cycle after the store
+  logic [MAX_TONES-1:0] port_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_flight_q <= '0;
+    end else begin
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        port_flight_q[tone] <= in_flight(TONE_W'(tone));
+      end
+    end
+  end
+
+  logic [TONE_W-1:0] coef_wr_tone;
+  logic [TONE_W-1:0] canc_rd_tone;
+  logic [TONE_W-1:0] ing_rd_tone;
+  logic [TONE_W-1:0] tap_wr_tone;
+
+  assign coef_wr_tone = coef_ram_wr_addr[COEF_ADDR_W-1-:TONE_W];
+  assign canc_rd_tone = canc_store_rd_addr[COEF_ADDR_W-1-:TONE_W];
+  assign ing_rd_tone  = ing_store_rd_addr[GROUP_W+:TONE_W];
+  assign tap_wr_tone  = upd_store_tap_wr_addr[GROUP_W+:TONE_W];
+
+  // ==========================================================================
+  // Epoch atomicity
+  // ==========================================================================
+  a_epoch_no_write_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coef_ram_wr_en |-> !port_flight_q[coef_wr_tone]);
+
+  a_epoch_no_tap_commit_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_wr_en && !upd_store_tap_wr_addr[TAP_ADDR_W-1] |-> !in_flight(
+      tap_wr_tone
+  ));
+
+  a_epoch_coef_read_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    canc_store_rd_en |-> tone_flights_q[canc_rd_tone] != '0);
+
+  a_epoch_tap_read_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_store_rd_en |-> in_flight(ing_rd_tone));
+
+  a_epoch_grant_out_of_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) store_upd_commit_gnt |-> !in_flight(
+      store_ing_commit_tone
+  ));
+
+  a_epoch_one_commit_per_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_upd_commit_gnt |-> !committed_q[store_ing_commit_tone]);
+
+  a_epoch_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_store_flight_start |->
+      ing_egr_entry.epoch == epoch_q + EPOCH_W'(committed_q[ing_store_flight_tone]));
+
+  // ==========================================================================
+  // Flight set and streaming reads
+  // ==========================================================================
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) all_flights_q <= FLIGHT_W'(FLIGHT_MAX));
+
+  a_flight_end_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    canc_store_flight_end |-> tone_flights_q[canc_store_flight_tone] != '0);
+
+  a_flight_coef_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    canc_store_rd_en |=> coef_ram_rd_en && (coef_ram_rd_addr == $past(
+      canc_store_rd_addr
+  )));
+
+  a_flight_tap_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_store_rd_en |=> tap_ram_rd_en && (tap_ram_rd_addr == $past(
+      ing_store_rd_addr
+  )));
+
+  // ==========================================================================
+  // Progress
+  // ==========================================================================
+  logic              host_busy_q;
+  logic [WAIT_W-1:0] commit_wait_q;
+  logic [WAIT_W-1:0] host_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_busy_q   <= 1'b0;
+      commit_wait_q <= '0;
+      host_wait_q   <= '0;
+    end else begin
+      commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
+          commit_wait_q + WAIT_W'(1) : '0;
+      if (reg_store_host_req || store_reg_host_done) host_busy_q <= reg_store_host_req;
+      host_wait_q <= (host_busy_q && !store_reg_host_done && (host_wait_q != '1)) ?
+          host_wait_q + WAIT_W'(1) : '0;
+    end
+  end
+
+  a_progress_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_wait_q <= WAIT_W'(COMMIT_BOUND));
+
+  a_progress_host :
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
+
+endmodule
+
+bind cwk_vce cwk_vce_formal_sva u_formal_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n_sync),
+    .s_axis_tvalid         (s_axis_tvalid),
+    .s_axis_tready         (s_axis_tready),
+    .s_axis_tdata          (s_axis_tdata),
+    .s_axis_tuser          (s_axis_tuser),
+    .s_axis_tlast          (s_axis_tlast),
+    .m_axis_tvalid         (m_axis_tvalid),
+    .m_axis_tready         (m_axis_tready),
+    .m_axis_tdata          (m_axis_tdata),
+    .m_axis_tuser          (m_axis_tuser),
+    .m_axis_tlast          (m_axis_tlast),
+    .coef_ram_rd_en        (coef_ram_rd_en),
+    .coef_ram_rd_addr      (coef_ram_rd_addr),
+    .coef_ram_wr_en        (coef_ram_wr_en),
+    .coef_ram_wr_addr      (coef_ram_wr_addr),
+    .tap_ram_rd_en         (tap_ram_rd_en),
+    .tap_ram_rd_addr       (tap_ram_rd_addr),
+    .ing_store_flight_start(ing_store_flight_start),
+    .ing_store_flight_tone (ing_store_flight_tone),
+    .canc_store_flight_end (canc_store_flight_end),
+    .canc_store_flight_tone(canc_store_flight_tone),
+    .canc_store_rd_en      (canc_store_rd_en),
+    .canc_store_rd_addr    (canc_store_rd_addr),
+    .ing_store_rd_en       (ing_store_rd_en),
+    .ing_store_rd_addr     (ing_store_rd_addr),
+    .ing_egr_push          (ing_egr_push),
+    .ing_egr_entry         (ing_egr_entry),
+    .upd_store_commit_req  (upd_store_commit_req),
+    .store_upd_commit_gnt  (store_upd_commit_gnt),
+    .store_ing_commit_tone (store_ing_commit_tone),
+    .upd_store_tap_wr_en   (upd_store_tap_wr_en),
+    .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
+    .upd_store_pass_done   (upd_store_pass_done),
+    .reg_store_host_req    (reg_store_host_req),
+    .store_reg_host_done   (store_reg_host_done)
+);
