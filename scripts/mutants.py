@@ -80,11 +80,17 @@ def code_part(text):
     return text.split("//", 1)[0]
 
 
+def bracket_depth(code, position):
+    return code[:position].count("[") - code[:position].count("]")
+
+
 def mutate(text):
     code = code_part(text)
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
-        if match:
+        # operators inside a bit select only break the build
+        for match in re.finditer(pattern, code):
+            if bracket_depth(code, match.start()) > 0:
+                continue
             new = code[:match.start()] + replacement + code[match.end():]
             return (new + text[len(code):]).rstrip()
     return None
