@@ -216,7 +216,8 @@ reset.
 old data when a word is read and written in one cycle. ``cwk_fifo_sync``
 shows its head on ``pop_data`` while it is not empty, and ``count`` is
 ``$clog2(DEPTH+1)`` bits wide. ``cwk_cmul`` gives p = a x b with
-``A_W + B_W + 1``-bit parts two enabled cycles after its inputs, the four
-products in the first register stage and the sums in the second.
+``A_W + B_W + 1``-bit parts. The four products are registered in an enabled
+first stage, and the sums in a second stage without an enable, so p follows
+the products one cycle after every enabled cycle.
 ``cwk_round_sat`` is combinational and gives
 sat(round(value, shift) + addend, OUT_W) with the saturated flag.

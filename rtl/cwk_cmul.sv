@@ -39,11 +39,11 @@ module cwk_cmul #(
   // --------------------------------------------------------------------------
   // Stage 2: combine
   // --------------------------------------------------------------------------
+  // The sums carry no enable. They follow the held products one cycle later,
+  // which keeps the enable multiplexer off the adder's critical path.
   always_ff @(posedge clk) begin
-    if (en) begin
-      p_re <= SUM_W'(re_re_s1) - SUM_W'(im_im_s1);
-      p_im <= SUM_W'(re_im_s1) + SUM_W'(im_re_s1);
-    end
+    p_re <= SUM_W'(re_re_s1) - SUM_W'(im_im_s1);
+    p_im <= SUM_W'(re_im_s1) + SUM_W'(im_re_s1);
   end
 
 endmodule
