@@ -329,6 +329,7 @@ void cwk_core_init(int num_lines, int max_tones, int join_en,
   cwk_m.num_lines = num_lines;
   cwk_m.max_tones = max_tones;
   cwk_m.join_en = join_en;
+  cwk_m.join_built = CWK_MODEL_JOIN_BUILT;
   cwk_m.feq_track_en = feq_track_en;
   cwk_m.seed = seed;
   cwk_m.beats_per_tone = (num_lines + CWK_LANES - 1) / CWK_LANES;

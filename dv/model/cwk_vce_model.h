@@ -43,6 +43,11 @@ extern "C" {
 void cwk_model_init(int num_lines, int max_tones, int join_en,
                     int feq_track_en, int seed);
 void cwk_model_reset(void);
+
+/* Whether JOIN is accepted (join batches and row clears built), 0 after
+   cwk_model_init for this release, which refuses every JOIN. Kept across
+   cwk_model_reset. */
+void cwk_model_set_join_built(int built);
 void cwk_model_ram_init_word(int ram, int addr, svBitVecVal *word);
 
 /* ----------------------------------------------------------------------------

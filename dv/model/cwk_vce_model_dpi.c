@@ -18,6 +18,10 @@ void cwk_model_reset(void) {
   cwk_core_reset();
 }
 
+void cwk_model_set_join_built(int built) {
+  cwk_m.join_built = built != 0;
+}
+
 void cwk_model_ram_init_word(int ram, int addr, svBitVecVal *word) {
   cwk_core_init_word(ram, addr, (uint32_t *)word);
 }

@@ -61,6 +61,12 @@ extern "C" {
    line to IDLE. */
 #define CWK_OPEN_COMMANDS_BEFORE_ACTIVATION 1
 
+/* JOIN is accepted as Join Batches and Row Clears specifies. The release
+   of the design without join batches refuses every JOIN with CMD_ERROR, so
+   the model starts refusing and a run that has them sets this with
+   cwk_model_set_join_built. */
+#define CWK_MODEL_JOIN_BUILT                0
+
 /* ----------------------------------------------------------------------------
  * Expected egress beats
  * ---------------------------------------------------------------------------- */
@@ -142,6 +148,7 @@ typedef struct {
   int num_lines;
   int max_tones;
   int join_en;
+  int join_built;              /* JOIN accepted at all */
   int feq_track_en;
   int seed;
   int beats_per_tone;          /* G */

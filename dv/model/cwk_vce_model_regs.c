@@ -53,8 +53,8 @@ static int cwk_cmd_legal(int op, int line) {
   }
   switch (op) {
     case CWK_VCE_OP_JOIN:
-      return idle_or_frozen && !clearing && (cwk_m.ctrl & CWK_VCE_CTRL_FEQ_EN) &&
-             !cwk_batch_runs();
+      return cwk_m.join_built && idle_or_frozen && !clearing &&
+             (cwk_m.ctrl & CWK_VCE_CTRL_FEQ_EN) && !cwk_batch_runs();
     case CWK_VCE_OP_REJOIN:
       return idle_or_frozen && !clearing && !cwk_batch_runs();
     case CWK_VCE_OP_LEAVE:
@@ -346,6 +346,19 @@ static uint32_t cwk_scale_field_mask(uint32_t index) {
   return mask;
 }
 
+/* Fields of lines at or above NUM_LINES are reserved and read as 0 */
+static uint32_t cwk_step_field_mask(uint32_t index) {
+  uint32_t mask = 0;
+  int field;
+
+  for (field = 0; field < 4; field++) {
+    if ((int)(index * 4 + (uint32_t)field) < cwk_m.num_lines) {
+      mask |= 0x1Fu << (8 * field);
+    }
+  }
+  return mask;
+}
+
 /* Apply a write whose outcome is known; returns PSLVERR */
 static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
   uint32_t value;
@@ -485,8 +498,8 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
   }
   if (addr >= CWK_VCE_STEP_EXP(0) && addr < CWK_VCE_STEP_EXP(0) + 16) {
     uint32_t index = (addr - CWK_VCE_STEP_EXP(0)) / 4;
-    cwk_m.step_exp[index] =
-        cwk_merge(cwk_m.step_exp[index], data, strb) & 0x1F1F1F1Fu;
+    cwk_m.step_exp[index] = cwk_merge(cwk_m.step_exp[index], data, strb) &
+                            cwk_step_field_mask(index);
     return 0;
   }
   if (addr >= CWK_VCE_TONE_SCALE(0) && addr < CWK_VCE_TONE_SCALE(0) + 64) {
@@ -502,12 +515,17 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
 }
 
 int cwk_core_apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
-  addr &= 0xFFCu;
+  addr &= 0xFFFu;
   strb &= CWK_FULL_STROBE;
   if (cwk_m.held_write) {
     cwk_core_error("write to 0x%03x before the outcome of 0x%03x", addr,
                    cwk_m.held_addr);
     cwk_m.held_write = 0;
+  }
+
+  /* an address off the word grid is unmapped */
+  if (addr & 3u) {
+    return 1;
   }
 
   /* outcomes that depend on the design's timing */
@@ -608,10 +626,10 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
   uint32_t value = 0;
   int line;
 
-  addr &= 0xFFCu;
+  addr &= 0xFFFu;
   *mask = 0xFFFFFFFFu;
   *data = 0;
-  if (!cwk_is_mapped(addr)) {
+  if ((addr & 3u) || !cwk_is_mapped(addr)) {
     return 1;
   }
 
@@ -763,7 +781,8 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
     }
   }
   if (addr >= CWK_VCE_STEP_EXP(0) && addr < CWK_VCE_STEP_EXP(0) + 16) {
-    value = cwk_m.step_exp[(addr - CWK_VCE_STEP_EXP(0)) / 4];
+    uint32_t index = (addr - CWK_VCE_STEP_EXP(0)) / 4;
+    value = cwk_m.step_exp[index] & cwk_step_field_mask(index);
   }
   if (addr >= CWK_VCE_TONE_SCALE(0) && addr < CWK_VCE_TONE_SCALE(0) + 64) {
     value = cwk_m.tone_scale[(addr - CWK_VCE_TONE_SCALE(0)) / 4];

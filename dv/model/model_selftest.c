@@ -114,6 +114,22 @@ static void test_registers(void) {
   CHECK_EQ("seed byte", cwk_model_apb_write(0x024, 0x00000012, 0x1), 0);
   CHECK_EQ("seed merged", reg_read(0x024), 0x7FFF12);
 
+  /* unaligned addresses and the step fields of absent lines */
+  CHECK_EQ("unaligned read", cwk_model_apb_read(0x009, &data), 1);
+  CHECK_EQ("unaligned write", cwk_model_apb_write(0x10E, 0, 0xF), 1);
+  CHECK_EQ("unaligned write changes nothing", reg_read(0x10C), 0);
+  CHECK_EQ("unaligned control write", cwk_model_apb_write(0x009, 1, 0xF), 1);
+  CHECK_EQ("control after unaligned write", reg_read(0x008), 0);
+
+  /* this release refuses every JOIN, even with FEQ_EN set */
+  CHECK_EQ("feq on", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  CHECK_EQ("join unbuilt", cwk_model_apb_write(0x028, 0x00001, 0xF), 0);
+  CHECK_EQ("join unbuilt refused", reg_read(0x040) & 2, 2);
+  CHECK_EQ("join unbuilt pending", reg_read(0x038), 0);
+  CHECK_EQ("w1c unbuilt", cwk_model_apb_write(0x040, 2, 0xF), 0);
+  CHECK_EQ("feq off", cwk_model_apb_write(0x008, 0, 0xF), 0);
+  cwk_model_set_join_built(1);
+
   /* JOIN is refused while FEQ_EN is 0, a second REJOIN before a boundary too */
   CHECK_EQ("join", cwk_model_apb_write(0x028, 0x00001, 0xF), 0);
   CHECK_EQ("cmd error", reg_read(0x040) & 2, 2);
@@ -131,6 +147,15 @@ static void test_registers(void) {
   /* scales are refused while a line is in service */
   CHECK_EQ("scale while idle", cwk_model_apb_write(0x100, 0x77777777, 0xF), 0);
   CHECK_EQ("scale value", reg_read(0x100), 0x77777777);
+
+  /* step fields of lines at or above NUM_LINES read 0 */
+  cwk_model_init(2, 4, 0, 0, 7);
+  CHECK_EQ("STEP_EXP0 of two lines", reg_read(0x0C0), 0x00001414);
+  CHECK_EQ("STEP_EXP1 of two lines", reg_read(0x0C4), 0);
+  CHECK_EQ("STEP_EXP1 write", cwk_model_apb_write(0x0C4, 0x0F0F0F0F, 0xF), 0);
+  CHECK_EQ("STEP_EXP1 after write", reg_read(0x0C4), 0);
+  CHECK_EQ("STEP_EXP0 write", cwk_model_apb_write(0x0C0, 0x0F0F0F0F, 0xF), 0);
+  CHECK_EQ("STEP_EXP0 after write", reg_read(0x0C0), 0x00000F0F);
 }
 
 /* ============================================================================

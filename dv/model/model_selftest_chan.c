@@ -28,6 +28,7 @@ static void model_setup_lines(int seed, int start_ideal, int scales,
   int group;
 
   cwk_model_init(RUN_LINES, RUN_TONES, 1, 1, seed);
+  cwk_model_set_join_built(1);
   CHECK_EQ("run period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
   CHECK_EQ("run tones", cwk_model_apb_write(0x010, RUN_TONES, 0xF), 0);
   CHECK_EQ("run feq", cwk_model_apb_write(0x008, 1, 0xF), 0);

@@ -140,6 +140,7 @@ static void join_setup(int join_en, int feq_track, int tones, int zero_coef) {
   int word;
 
   cwk_model_init(JOIN_LINES, 64, join_en, feq_track, 51);
+  cwk_model_set_join_built(1);
   memset(pattern, 0, sizeof pattern);
   memset(fixed_re, 0, sizeof fixed_re);
   memset(fixed_im, 0, sizeof fixed_im);

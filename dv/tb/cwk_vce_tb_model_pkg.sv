@@ -31,6 +31,7 @@ package cwk_vce_tb_model_pkg;
     input int seed
   );
   import "DPI-C" function void cwk_model_reset();
+  import "DPI-C" function void cwk_model_set_join_built(input int built);
   import "DPI-C" function void cwk_model_ram_init_word(
     input  int              ram,
     input  int              addr,
@@ -93,6 +94,94 @@ package cwk_vce_tb_model_pkg;
   import "DPI-C" function string cwk_model_last_error();
 
   // --------------------------------------------------------------------------
+  // Channel generator, residual measure and double-precision run
+  // --------------------------------------------------------------------------
+  localparam int CHAN_DESIGN = 0;
+  localparam int CHAN_DOUBLE = 1;
+  localparam int CHAN_IDEAL = 2;
+
+  import "DPI-C" function void cwk_chan_init(
+    input int  seed,
+    input int  num_lines,
+    input int  tones,
+    input real fext_db_min,
+    input real fext_db_max,
+    input real noise_db,
+    input real signal_amplitude
+  );
+  import "DPI-C" function void cwk_chan_set_pilot(
+    input int pilot_seed,
+    input int pilot_shift,
+    input int sync_log2
+  );
+  import "DPI-C" function void cwk_chan_set_silent(input int line_mask);
+  import "DPI-C" function void cwk_chan_set_impulse(
+    input int  line_mask,
+    input real fraction,
+    input real level_db
+  );
+  import "DPI-C" function int cwk_chan_impulse_hit(
+    input int symbol,
+    input int line
+  );
+  import "DPI-C" function int cwk_chan_tap(
+    input int line,
+    input int tone
+  );
+  import "DPI-C" function int cwk_chan_beat(
+    input  int              symbol,
+    input  int              tone,
+    input  int              group,
+    input  int              sync,
+    input  int              k,
+    output bit [DATA_W-1:0] data
+  );
+  import "DPI-C" function int cwk_chan_ideal_coef(
+    input int i,
+    input int j,
+    input int tone,
+    input int scale
+  );
+  import "DPI-C" function void cwk_chan_set_effective(input int line_mask);
+  import "DPI-C" function void cwk_chan_load_tap_word(
+    input int              tone,
+    input int              group,
+    input bit [DATA_W-1:0] data
+  );
+  import "DPI-C" function void cwk_chan_set_scale(
+    input int group,
+    input int scale
+  );
+  import "DPI-C" function void cwk_chan_load_coef_word(
+    input int              tone,
+    input int              word,
+    input bit [DATA_W-1:0] data
+  );
+  import "DPI-C" function real cwk_chan_residual_db(
+    input int source,
+    input int line,
+    input int tone
+  );
+  import "DPI-C" function real cwk_chan_fraction_below(
+    input int  source,
+    input real limit_db
+  );
+  import "DPI-C" function real cwk_chan_mean_residual_db(input int source);
+  import "DPI-C" function real cwk_chan_line_residual_db(
+    input int source,
+    input int line
+  );
+  import "DPI-C" function void cwk_chan_dbl_config_from_model();
+  import "DPI-C" function void cwk_chan_dbl_reset(input int start);
+  import "DPI-C" function int cwk_chan_dbl_sync(
+    input int symbol,
+    input int effective,
+    input int joining,
+    input int overrun
+  );
+  import "DPI-C" function real cwk_chan_dbl_energy_db(input int line);
+
+  // --------------------------------------------------------------------------
   // Wrappers for the agents
   // --------------------------------------------------------------------------
   // A reset can reach the scoreboard before the test has sized the model.
@@ -100,6 +189,7 @@ package cwk_vce_tb_model_pkg;
 
   function automatic void model_start(input int unsigned seed);
     cwk_model_init(NUM_LINES, MAX_TONES, int'(JOIN_EN), int'(FEQ_TRACK_EN), int'(seed));
+    if ($test$plusargs("JOIN_BUILT")) cwk_model_set_join_built(1);
     model_ready = 1'b1;
   endfunction
 

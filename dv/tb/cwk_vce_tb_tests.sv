@@ -550,6 +550,7 @@ module cwk_vce_tb_tests;
   // Tests
   // ==========================================================================
   `include "cwk_vce_tb_tests_body.svh"
+  `include "cwk_vce_tb_tests_update.svh"
 
   // ==========================================================================
   // Dispatch
@@ -600,25 +601,34 @@ module cwk_vce_tb_tests;
     join_none
 
     case (name)
-      "smoke":            test_smoke();
-      "reg_access":       test_reg_access();
-      "reg_first_cycle":  test_reg_first_cycle();
-      "identity":         test_identity();
-      "random_coef":      test_random_coef();
-      "masked_lines":     test_masked_lines();
-      "full_scale":       test_full_scale();
-      "full_scale_gain2": test_full_scale_gain2();
-      "malformed":        test_malformed();
-      "tone_count":       test_tone_count();
-      "line_cmd_traffic": test_line_cmd_traffic();
-      "events_irq":       test_events_irq();
-      "reset_traffic":    test_reset_traffic();
-      "backpressure":     test_backpressure();
-      "random_mixed":     test_random_mixed();
-      "latency":          test_latency();
-      "lane_busy":        test_lane_busy();
-      "update_pass":      test_update_pass();
-      default:            fail($sformatf("unknown test %s", name));
+      "smoke":             test_smoke();
+      "reg_access":        test_reg_access();
+      "reg_first_cycle":   test_reg_first_cycle();
+      "identity":          test_identity();
+      "random_coef":       test_random_coef();
+      "masked_lines":      test_masked_lines();
+      "full_scale":        test_full_scale();
+      "full_scale_gain2":  test_full_scale_gain2();
+      "malformed":         test_malformed();
+      "tone_count":        test_tone_count();
+      "line_cmd_traffic":  test_line_cmd_traffic();
+      "events_irq":        test_events_irq();
+      "reset_traffic":     test_reset_traffic();
+      "backpressure":      test_backpressure();
+      "random_mixed":      test_random_mixed();
+      "latency":           test_latency();
+      "lane_busy":         test_lane_busy();
+      "update_pass":       test_update_pass();
+      "pass_backpressure": test_pass_backpressure();
+      "b2b_pass_host":     test_b2b_pass_host();
+      "sync_overrun":      test_sync_overrun();
+      "tone_raise":        test_tone_raise();
+      "mask_converged":    test_mask_converged();
+      "track_perturbed":   test_track_perturbed();
+      "reset_mid_pass":    test_reset_mid_pass();
+      "robust":            test_robust();
+      "pass_length":       test_pass_length();
+      default:             fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
   endtask
