@@ -1,0 +1,83 @@
+..
+   ============================================================================
+   design_review.rst : review findings and their coverage
+   ============================================================================
+
+##############################
+candlewick-VCE Design Review
+##############################
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later by a second reading of the plan.
+Each finding below gives the failing case, its severity, the fix taken into the
+specification, and the test or run that covers it. A test named as planned has
+not yet been written. Case S7 was found by the reference model while the
+robustness target was measured.
+
+.. table:: Review findings
+
+   =====  =========  ============================================================  ============================================================  ============================================================
+   Id     Severity   Failing case                                                  Fix                                                           Test or run
+   =====  =========  ============================================================  ============================================================  ============================================================
+   R1     Serious    A masked active line is tracked open-loop, so its column      Effective and joining sets are latched with the sync errors,  Top-level test mask_converged: row and column unchanged
+                     drifts while masked                                           and only pairs of effective lines move                        after 32 masked sync symbols, all pairs back at -45 dB after
+                                                                                                                                                 16 updates
+   R2     Serious    A joining line that collapses hangs the batch, and a rejoin   A leaving joiner goes to IDLE, leaves the batch and has its   Model self-test. Design test planned with the joining
+                     applies partial sums                                          row and column cleared in the next pass                       estimator
+   R3     Serious    Column estimates are taken from errors clipped at the         Rows are stored with the joining clip during a batch and      Error former unit test of the batch clip. Join accuracy in
+                     tracking level                                                clipped again to the tracking level for tracked entries       the model self-test; design test planned with the joining
+                                                                                                                                                 estimator
+   R4     Serious    The join is written with the wrong sign and the steps ignore  Join writes the negated sum shifted by PILOT_SHIFT and s,     Updater unit test at every group scale. Join accuracy at
+                     the group scale                                               the step is a signed shift by exponent, power and s           scales 4 and 7 in the model self-test only
+   R5     Serious    In-service tracking absorbs the joiners' pilots               Active-pair steps take BATCH_SHIFT while a batch runs         Updater unit test with the batch flag. In-service residual
+                                                                                                                                                 during a join in the model self-test only
+   R6     Serious    Lanes that wait for a whole tone miss the latency limit       Input-group-major lanes, each beat applied as it arrives      Top-level test latency, back to back and at full-load pacing
+   R7     Serious    Updater, host and commits starve when the lanes never pause   One free RAM slot after every tone, and a pending commit      Top-level test b2b_pass_host, coefficient store formal proof
+                                                                                   holds back its tone's first beat                              of the held beat's release
+   R8     Serious    A short sync period aliases the Walsh indices                 Sync period of at least 16 symbols, shorter refused with      Top-level test sync_overrun: refusals and overruns moving no
+                                                                                   PSLVERR                                                       coefficient
+   R9     Minor      A commit can wait on egress                                   Egress backpressure stops admission at the ingress, so the    Top-level test pass_backpressure
+                                                                                   lanes never wait and a pass is not held by egress
+   R10    Minor      A join never sets the joining line's FEQ taps                 JOIN is refused while the FEQ is disabled                     Line controller unit test
+   R11    Minor      A saturated FEQ output spreads error to other lines           z carries one guard bit, only the output saturates            Top-level test full_scale_gain2
+   R12    Minor      Raising the tone count uses coefficients never written        The added tones are zeroed before the new count applies       Top-level test tone_raise, coefficient store unit test
+   R13    Minor      A joiner silent on data symbols is taken as collapsed         Joining lines are judged on sync symbols only                 Monitor cases in the error former and monitor unit test
+   R14    Minor      A collapse on the last tones misses the next symbol's mask    The next symbol waits until the collapse counts are final     Monitor unit test of a crossing on the last tone, top-level
+                                                                                                                                                 test robust
+   R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.98 symbols
+   S1     Serious    A line that drops out of a join batch blocks the batch or     A row not in the completing symbol's sets is left out of the  Model self-test. Design test planned with the joining
+                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               estimator
+   S2     Serious    REJOIN after an aborted join applies partial sums to the in-  REJOIN is refused while a line's clear is pending, and a      Model self-test. Design test planned with the joining
+                     service lines                                                 pending clear starts a pass without an accepted sync          estimator
+   S3     Serious    An impulse on the first sync symbol after a restart seeds     After a restart the average is seeded with the lowest of the  Monitor unit test of an impulse on the first symbol after a
+                     the gate's average and holds the gate open                    first three energies, and no row is accepted before           restart
+   S4     Serious    A tone cut short while its commit is pending never leaves     A tone also leaves flight when the canceller abandons it on   Canceller unit test of abort markers, top-level test
+                     flight, so traffic stops                                      the abort marker                                              malformed
+   S5     Serious    A commit between a tone's acceptance and its first tap read   A tone enters flight and takes its tag in the cycle its       Coefficient store unit test of a commit racing a flight
+                     mixes epochs                                                  first beat passes the checks, the cycle of its tap read       start, whole-block formal flight proof
+   S6     Minor      Beats accepted at 0, 57, 58 and 59 leave after 119 cycles     The latency limit holds when beats 1 to 3 are accepted at     Top-level test latency with beats at the per-beat limits: 95
+                                                                                   most 34, 49 and 64 cycles after beat 0                        cycles
+   S7     Minor      A linear gate average is lifted about 11 dB by one impulse    The gate keeps its average in the log2 domain                 Monitor unit test of the falling floor, top-level test
+                     accepted while the floor still falls, after which 20 dB                                                                     robust
+                     impulses pass
+   =====  =========  ============================================================  ============================================================  ============================================================
+
+2 Rules from the Second Review
+==============================
+
+The rules below came from the second reading of the plan and are part of the
+specification (interface Sections 7.4, 8.3 and 8.7).
+
+- A row that is not in the completing sync symbol's effective and joining
+  sets is left out of the batch's completion test, and its partial sums are
+  zeroed in the completing pass, so a line that left the batch returns with
+  no partial sums.
+- REJOIN and JOIN are refused with CMD_ERROR while a line's row and column
+  clear is pending, and a pending clear starts a pass even without an accepted
+  sync symbol.
+- After the gate averages restart, each line's average is seeded with the
+  lowest of its first three sync-symbol energies, and none of its rows is
+  accepted until the average is seeded.
