@@ -334,8 +334,7 @@ is not a command and raises no event.
 
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
 batch runs. Join batches and row clears are specified in Section 7.4 and the
-joining estimator in Section 8.7. Neither is built yet, so this release
-refuses every JOIN with CMD_ERROR. A JOINING line that receives LEAVE goes to
+joining estimator in Section 8.7. A JOINING line that receives LEAVE goes to
 IDLE instead (Section 7.4).
 
 7.3 Leaving in Disorder
@@ -354,22 +353,41 @@ sets its mask bit.
 -------------------------------
 
 JOIN takes its lines to JOINING at the boundary, and they form the join
-batch, which runs from that boundary until the batch becomes ACTIVE. The
-batch collects its estimates on the sync symbols that follow (Section 8.7).
-When the update pass that completes the batch ends, every JOINING line
-becomes ACTIVE at the next symbol boundary and JOIN_DONE is raised.
+batch, which runs from that boundary until the batch becomes ACTIVE. A JOIN
+that is still pending is not a running batch, so a second JOIN accepted before
+the same boundary joins the same batch. The batch collects its estimates on
+the sync symbols that follow (Section 8.7). When the update pass that
+completes the batch ends, every JOINING line becomes ACTIVE at the next
+symbol boundary and JOIN_DONE is raised. The operations pending for that
+boundary act first, so a JOINING line with a pending LEAVE goes to IDLE and is
+not activated. JOIN_DONE is raised only when a line becomes ACTIVE.
+
+The joining set of a symbol holds the JOINING lines that are set in its
+line-valid mask. A symbol runs a batch when any line is JOINING after its
+boundary. The joining set and this batch flag are formed at the boundary with
+the effective set and hold for the whole symbol, and the batch flag selects
+CLIP_JOIN (Section 8.2) and BATCH_SHIFT (Section 8.4) for the symbol.
 
 A JOINING line that receives LEAVE, or that the monitor finds collapsed, goes
-to IDLE and leaves the batch. Its row and column are then cleared: the line
-enters the clear set, and the next update pass writes zero to every entry
-(i, j) whose i or j is in the clear set, then empties it. A sync symbol that
-ends while the clear set is not empty starts a pass even when it has no
-accepted row or is malformed, and such a pass moves nothing else. REJOIN and
-JOIN of a line in the clear set are refused with CMD_ERROR.
+to IDLE and leaves the batch. A collapse of a JOINING line raises no
+LEAVE_DISORDER. Its row and column are then cleared: the line enters the
+clear set, and the next update pass writes zero to every entry (i, j) whose i
+or j is in the clear set. The pass takes the clear set as it is at the end of
+the sync symbol, which includes a collapse found on the symbol's last tones
+and excludes the operations of the next boundary, and those lines leave the
+clear set when the pass ends. A sync symbol that ends while the clear set is
+not empty starts a pass even when it has no accepted row or is malformed, and
+such a pass moves nothing else. The pass of a malformed symbol covers the tone
+count latched at its boundary and never completes a batch. An overrun sync
+symbol starts no pass. REJOIN and JOIN of a line in the clear set are refused
+with CMD_ERROR until its clearing pass ends. Membership of the clear set does
+not show in LINE_PENDING.
 
-Without the joining estimator (CWK_VCE_JOIN_EN = 0), JOIN puts its lines in
-the clear set at the boundary, and each becomes ACTIVE at the first boundary
-after the pass that cleared it, so tracking starts from zero.
+Without the joining estimator (CWK_VCE_JOIN_EN = 0), no line is ever
+JOINING. JOIN puts its lines in the clear set at the boundary and leaves their
+state as it is. Each becomes ACTIVE at the first boundary after the pass that
+cleared it, so tracking starts from zero, and JOIN_DONE is raised at that
+boundary. JOIN and REJOIN of such a line stay refused until it is ACTIVE.
 
 8 Coefficient Updates
 =====================
@@ -597,11 +615,12 @@ i != j and i or j in the joining set J of the sync symbol is then updated as
    C    = sat(-S' x 2^n, 16)               n >= 0
    C    = sat(round(-S', -n), 16)          n < 0
 
-where S and S' are read as 16-bit two's complement parts. When the
-contribution completes the row's record (all 16 bits set), the slot is
-written with C, the estimate. Otherwise it is written with S'. Entries of a
-row that does not contribute are written back unchanged. After the pass the
-records of the contributing rows take bit k.
+where S and S' are read as 16-bit two's complement parts and r_i is the
+stored error, without the tracking clip. When the contribution completes the
+row's record (all 16 bits set), the slot is written with C, the estimate.
+Otherwise it is written with S'. Entries of a row that does not contribute
+are written back unchanged. After the pass the records of the contributing
+rows take bit k.
 
 The pass completes the batch when, after its record update, every row in the
 sync symbol's effective and joining sets has a complete record. In that pass,
@@ -609,6 +628,16 @@ the joining entries of every other row whose record is neither empty nor
 complete are written as zero, so a line that left the batch returns with no
 partial sums. Entries between two effective lines take the tracking step of
 Section 8.4 with BATCH_SHIFT while a batch runs.
+
+The records and the completion follow the order of sync symbols and batch
+starts. A pass updates the records, and can complete a batch, only when some
+line was still JOINING at the end of its sync symbol. A batch that starts
+while a pass runs finds every record empty, and that pass completes no batch.
+A malformed symbol's pass changes no record.
+
+An entry whose i or j is in the pass's clear set is written as zero, which
+takes precedence over every other update. Slots whose output or input line is
+at or above NUM_LINES are written as read.
 
 9 Registers
 ===========
@@ -740,7 +769,7 @@ cycle.
    2      SYNC_OVERRUN     a sync symbol starts while a pass runs
    3      EPOCH            an update pass ends
    4      LEAVE_DISORDER   an ACTIVE line has left in disorder (Section 7.3)
-   5      JOIN_DONE        a join batch has become ACTIVE (not yet built)
+   5      JOIN_DONE        a join batch has become ACTIVE (Section 7.4)
    6      HOST_DONE        a host RAM access has completed
    7      OUTPUT_SAT       an output sample saturated
    =====  ===============  ==========================================================

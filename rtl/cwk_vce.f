@@ -32,5 +32,6 @@ rtl/cwk_vce_upd_feq.sv
 rtl/cwk_vce_upd_lms.sv
 rtl/cwk_vce_upd_seq.sv
 rtl/cwk_vce_upd_step.sv
+rtl/cwk_vce_upd_join.sv
 rtl/cwk_vce_updater.sv
 rtl/cwk_vce.sv

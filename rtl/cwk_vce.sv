@@ -133,6 +133,9 @@ module cwk_vce
   logic                  lc_reg_cmd_error;
   logic                  lc_reg_leave_disorder;
   logic                  lc_reg_join_done;
+  line_set_t             lc_mon_clear;
+  logic                  lc_mon_batch_live;
+  logic                  lc_upd_batch_start;
 
   // register unit
   logic                  reg_lc_cmd_valid;
@@ -176,6 +179,8 @@ module cwk_vce
   logic [TONE_CNT_W-1:0] upd_store_read_below;
   logic [TONE_CNT_W-1:0] upd_store_commit_below;
   logic                  upd_store_pass_done;
+  line_set_t             upd_lc_cleared;
+  logic                  upd_lc_batch_done;
 
   // ==========================================================================
   // Streaming path
@@ -358,6 +363,8 @@ module cwk_vce
     .lc_mon_effective   (lc_all_effective),
     .lc_mon_joining     (lc_all_joining),
     .lc_mon_batch       (lc_all_batch),
+    .lc_mon_clear       (lc_mon_clear),
+    .lc_mon_batch_live  (lc_mon_batch_live),
     .ing_mon_sym_start  (ing_lc_sym_start),
     .ing_mon_tone_count (ing_all_sym_tone_count),
     .canc_mon_res_valid (canc_all_res_valid),
@@ -378,6 +385,9 @@ module cwk_vce
     .scales                 (reg_all_scales),
     .mon_upd_valid          (mon_upd_valid),
     .mon_upd_verdict        (mon_upd_verdict),
+    .lc_upd_batch_start     (lc_upd_batch_start),
+    .upd_lc_cleared         (upd_lc_cleared),
+    .upd_lc_batch_done      (upd_lc_batch_done),
     .upd_store_coef_rd_req  (upd_store_coef_rd_req),
     .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
     .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
@@ -418,6 +428,8 @@ module cwk_vce
     .mon_lc_counts_final  (mon_lc_counts_final),
     .mon_lc_collapse      (mon_lc_collapse),
     .upd_lc_pass_done     (upd_store_pass_done),
+    .upd_lc_cleared       (upd_lc_cleared),
+    .upd_lc_batch_done    (upd_lc_batch_done),
     .lc_reg_state         (lc_reg_state),
     .lc_reg_mask          (lc_reg_mask),
     .lc_reg_pending       (lc_reg_pending),
@@ -428,6 +440,9 @@ module cwk_vce
     .lc_ing_sym_ready     (lc_ing_sym_ready),
     .lc_reg_cmd_error     (lc_reg_cmd_error),
     .lc_reg_leave_disorder(lc_reg_leave_disorder),
+    .lc_mon_clear         (lc_mon_clear),
+    .lc_mon_batch_live    (lc_mon_batch_live),
+    .lc_upd_batch_start   (lc_upd_batch_start),
     .lc_reg_join_done     (lc_reg_join_done)
   );
 

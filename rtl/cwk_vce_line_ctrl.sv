@@ -8,11 +8,7 @@ module cwk_vce_line_ctrl
   input logic clk,
   input logic rst_n,
 
-  // The FEQ enable and the end of a pass only matter to join batches, which
-  // wait for the joining estimator.
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic cfg_feq_en,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // commands from the register unit
   input logic      reg_lc_cmd_valid,
@@ -26,9 +22,9 @@ module cwk_vce_line_ctrl
   // monitor and updater
   input logic      mon_lc_counts_final,
   input line_set_t mon_lc_collapse,
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic      upd_lc_pass_done,
-  /* verilator lint_on UNUSEDSIGNAL */
+  input line_set_t upd_lc_cleared,
+  input logic      upd_lc_batch_done,
 
   // line view for the register unit
   output logic      [2*MAX_LINES-1:0] lc_reg_state,
@@ -42,6 +38,11 @@ module cwk_vce_line_ctrl
   output logic      lc_reg_scale_lock,
   output logic      lc_ing_sym_ready,
 
+  // join batches and row clears
+  output line_set_t lc_mon_clear,
+  output logic      lc_mon_batch_live,
+  output logic      lc_upd_batch_start,
+
   // events
   output logic lc_reg_cmd_error,
   output logic lc_reg_leave_disorder,
@@ -51,6 +52,7 @@ module cwk_vce_line_ctrl
   // ==========================================================================
   // Per-line records
   // ==========================================================================
+  // A pending JOIN is held as target JOINING in both builds.
   typedef struct packed {
     logic        state_pending;
     line_state_e state_target;
@@ -62,17 +64,30 @@ module cwk_vce_line_ctrl
   localparam line_set_t BUILT_LINES = line_set_t'((32'd1 << NUM_LINES) - 32'd1);
 
   line_state_e   [MAX_LINES-1:0] state_q;
-  line_state_e   [MAX_LINES-1:0] state_base;
+  line_state_e   [MAX_LINES-1:0] state_stay;
+  line_state_e   [MAX_LINES-1:0] state_moved;
   line_state_e   [MAX_LINES-1:0] state_d;
   line_set_t                     mask_q;
-  line_set_t                     mask_base;
+  line_set_t                     mask_moved;
   line_set_t                     mask_d;
   line_pending_t [MAX_LINES-1:0] pending_q;
-  line_pending_t [MAX_LINES-1:0] pending_base;
   line_pending_t [MAX_LINES-1:0] pending_d;
+
+  // clear set, lines cleared and waiting for their boundary, finished batch
+  line_set_t                     clear_q;
+  line_set_t                     clear_d;
+  line_set_t                     activate_q;
+  line_set_t                     activate_d;
+  logic                          batch_done_q;
+  logic                          batch_done_d;
 
   line_set_t                     collapsed;
   line_set_t                     cmd_lines;
+  line_set_t                     joining_q;
+  line_set_t                     join_acting;
+  line_set_t                     clear_stay;
+  line_set_t                     clear_moved;
+  line_set_t                     activated;
   logic                          cmd_accept;
   logic                          cmd_refuse;
 
@@ -80,34 +95,53 @@ module cwk_vce_line_ctrl
   assign cmd_lines = reg_lc_cmd_lines & BUILT_LINES;
 
   // ==========================================================================
-  // Boundary and collapse
+  // Outcome of this cycle with and without a boundary
   // ==========================================================================
-  // Pending operations act at the boundary. A collapse takes an ACTIVE line
-  // to FROZEN at once and keeps its mask bit.
+  // At a boundary the pending operations act first, then a finished batch,
+  // or without the estimator a cleared line, becomes ACTIVE. A collapse
+  // freezes an ACTIVE line and drops a JOINING line to IDLE at once, ahead of
+  // everything else. Both outcomes are formed ahead and the late boundary
+  // pulse only selects one.
   always_comb begin
     for (int i = 0; i < MAX_LINES; i++) begin
-      state_base[i]   = state_q[i];
-      mask_base[i]    = mask_q[i];
-      pending_base[i] = pending_q[i];
+      joining_q[i]   = state_q[i] == LINE_JOINING;
+      join_acting[i] = pending_q[i].state_pending && pending_q[i].state_target == LINE_JOINING;
 
-      if (ing_lc_sym_start) begin
-        if (pending_q[i].state_pending) begin
-          state_base[i] = pending_q[i].state_target;
-        end
-        if (pending_q[i].mask_pending) begin
-          mask_base[i] = pending_q[i].mask_target;
-        end
-        pending_base[i] = '{
-            state_pending: 1'b0,
-            state_target: LINE_IDLE,
-            mask_pending: 1'b0,
-            mask_target: 1'b0
-        };
+      state_stay[i]  = state_q[i];
+      state_moved[i] = state_q[i];
+      mask_moved[i]  = pending_q[i].mask_pending ? pending_q[i].mask_target : mask_q[i];
+
+      if (pending_q[i].state_pending && (JOIN_EN || !join_acting[i])) begin
+        state_moved[i] = pending_q[i].state_target;
+      end
+      if (JOIN_EN && batch_done_q && joining_q[i] && state_moved[i] == LINE_JOINING) begin
+        state_moved[i] = LINE_ACTIVE;
+      end
+      if (!JOIN_EN && activate_q[i]) begin
+        state_moved[i] = LINE_ACTIVE;
       end
 
       if (collapsed[i] && state_q[i] == LINE_ACTIVE) begin
-        state_base[i] = LINE_FROZEN;
+        state_stay[i]  = LINE_FROZEN;
+        state_moved[i] = LINE_FROZEN;
       end
+      if (collapsed[i] && joining_q[i]) begin
+        state_stay[i]  = LINE_IDLE;
+        state_moved[i] = LINE_IDLE;
+      end
+
+      activated[i] = state_moved[i] == LINE_ACTIVE &&
+                     (JOIN_EN ? (batch_done_q && joining_q[i]) : activate_q[i]);
+    end
+  end
+
+  // A JOINING line that drops to IDLE enters the clear set. Without the
+  // estimator a JOIN enters it at its boundary.
+  always_comb begin
+    for (int i = 0; i < MAX_LINES; i++) begin
+      clear_stay[i] = clear_q[i] || (joining_q[i] && state_stay[i] == LINE_IDLE);
+      clear_moved[i] = clear_q[i] || (joining_q[i] && state_moved[i] == LINE_IDLE) ||
+                       (!JOIN_EN && join_acting[i]);
     end
   end
 
@@ -115,66 +149,85 @@ module cwk_vce_line_ctrl
   // Command check
   // ==========================================================================
   // A command is checked against the state that this cycle's boundary and
-  // collapses leave, so it always acts at a later boundary. Both outcomes,
-  // with and without a boundary, are formed ahead and the boundary only
-  // selects one, which keeps the late boundary pulse off the long path. The
-  // joining estimator is not built, so every JOIN is refused.
-  line_state_e [MAX_LINES-1:0] state_stay;
-  line_state_e [MAX_LINES-1:0] state_moved;
-  line_set_t                   illegal_stay;
-  line_set_t                   illegal_moved;
+  // collapses leave, so it always acts at a later boundary. The end of a
+  // clearing pass in this cycle is not yet seen.
+  logic      batch_stay;
+  logic      batch_moved;
+  line_set_t illegal_stay;
+  line_set_t illegal_moved;
 
   function automatic logic cmd_illegal(input line_cmd_e op, input line_state_e state,
-                                       input logic state_pending, input logic mask_pending);
+                                       input logic state_pending, input logic mask_pending,
+                                       input logic blocked);
     case (op)
-      CMD_REJOIN:           return state_pending || !(state == LINE_IDLE || state == LINE_FROZEN);
-      CMD_LEAVE:            return state_pending || state != LINE_ACTIVE;
+      CMD_JOIN, CMD_REJOIN: begin
+        return state_pending || blocked || !(state == LINE_IDLE || state == LINE_FROZEN);
+      end
+      CMD_LEAVE: begin
+        return state_pending || !(state == LINE_ACTIVE || state == LINE_JOINING);
+      end
       CMD_MASK, CMD_UNMASK: return mask_pending;
       default:              return 1'b1;
     endcase
   endfunction
 
   always_comb begin
+    batch_stay  = 1'b0;
+    batch_moved = 1'b0;
     for (int i = 0; i < MAX_LINES; i++) begin
-      state_stay[i]  = state_q[i];
-      state_moved[i] = pending_q[i].state_pending ? pending_q[i].state_target : state_q[i];
-      if (collapsed[i] && state_q[i] == LINE_ACTIVE) begin
-        state_stay[i]  = LINE_FROZEN;
-        state_moved[i] = LINE_FROZEN;
-      end
-      illegal_stay[i] = cmd_illegal(reg_lc_cmd_op, state_stay[i], pending_q[i].state_pending,
-                                    pending_q[i].mask_pending);
-      illegal_moved[i] = cmd_illegal(reg_lc_cmd_op, state_moved[i], 1'b0, 1'b0);
+      batch_stay |= state_stay[i] == LINE_JOINING;
+      batch_moved |= state_moved[i] == LINE_JOINING;
+      illegal_stay[i] = cmd_illegal(
+        reg_lc_cmd_op,
+        state_stay[i],
+        pending_q[i].state_pending,
+        pending_q[i].mask_pending,
+        clear_stay[i] || activate_q[i]
+      );
+      illegal_moved[i] = cmd_illegal(reg_lc_cmd_op, state_moved[i], 1'b0, 1'b0, clear_moved[i]);
     end
   end
 
+  // JOIN needs the FEQ, and JOIN and REJOIN wait for a running batch
+  logic cmd_whole_refused;
   logic refuse_stay;
   logic refuse_moved;
 
-  assign refuse_stay  = reg_lc_cmd_op == CMD_JOIN || (cmd_lines & illegal_stay) != '0;
-  assign refuse_moved = reg_lc_cmd_op == CMD_JOIN || (cmd_lines & illegal_moved) != '0;
-  assign cmd_refuse   = reg_lc_cmd_valid && (ing_lc_sym_start ? refuse_moved : refuse_stay);
-  assign cmd_accept   = reg_lc_cmd_valid && !cmd_refuse;
+  assign cmd_whole_refused = reg_lc_cmd_op == CMD_JOIN && !cfg_feq_en;
+
+  assign refuse_stay = cmd_whole_refused || (cmd_lines & illegal_stay) != '0 ||
+                       (batch_stay && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN));
+  assign refuse_moved = cmd_whole_refused || (cmd_lines & illegal_moved) != '0 ||
+                        (batch_moved && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN));
+  assign cmd_refuse = reg_lc_cmd_valid && (ing_lc_sym_start ? refuse_moved : refuse_stay);
+  assign cmd_accept = reg_lc_cmd_valid && !cmd_refuse;
 
   // ==========================================================================
   // Next state
   // ==========================================================================
   always_comb begin
-    state_d   = state_base;
-    mask_d    = mask_base;
-    pending_d = pending_base;
+    state_d   = ing_lc_sym_start ? state_moved : state_stay;
+    mask_d    = ing_lc_sym_start ? mask_moved : mask_q;
+    pending_d = pending_q;
+    if (ing_lc_sym_start) begin
+      pending_d = '0;
+    end
 
     if (cmd_accept) begin
       for (int i = 0; i < MAX_LINES; i++) begin
         if (cmd_lines[i]) begin
           case (reg_lc_cmd_op)
+            CMD_JOIN: begin
+              pending_d[i].state_pending = 1'b1;
+              pending_d[i].state_target  = LINE_JOINING;
+            end
             CMD_REJOIN: begin
               pending_d[i].state_pending = 1'b1;
               pending_d[i].state_target  = LINE_ACTIVE;
             end
             CMD_LEAVE: begin
               pending_d[i].state_pending = 1'b1;
-              pending_d[i].state_target  = LINE_FROZEN;
+              pending_d[i].state_target  = (state_d[i] == LINE_JOINING) ? LINE_IDLE : LINE_FROZEN;
             end
             CMD_MASK: begin
               pending_d[i].mask_pending = 1'b1;
@@ -193,54 +246,99 @@ module cwk_vce_line_ctrl
   end
 
   // ==========================================================================
+  // Clear set and activation
+  // ==========================================================================
+  // A clearing pass takes its lines out of the clear set when it ends. A new
+  // entry in the same cycle is kept.
+  line_set_t cleared;
+
+  assign cleared = upd_lc_pass_done ? (upd_lc_cleared & clear_q) : '0;
+
+  always_comb begin
+    clear_d = (ing_lc_sym_start ? clear_moved : clear_stay);
+    clear_d = (clear_d & ~cleared) | (clear_d & ~clear_q);
+  end
+
+  if (JOIN_EN) begin : g_join
+    logic batch_done_now;
+
+    assign batch_done_now = upd_lc_pass_done && upd_lc_batch_done;
+    assign activate_d     = '0;
+    assign batch_done_d   = (batch_done_q && !ing_lc_sym_start) || batch_done_now;
+  end else begin : g_no_join
+    assign activate_d   = (ing_lc_sym_start ? '0 : activate_q) | cleared;
+    assign batch_done_d = 1'b0;
+
+    logic unused_batch_done;
+    assign unused_batch_done = upd_lc_batch_done;
+  end
+
+  // ==========================================================================
   // Line registers
   // ==========================================================================
   logic line_update;
 
-  assign line_update = ing_lc_sym_start || cmd_accept || collapsed != '0;
+  assign line_update = ing_lc_sym_start || cmd_accept || collapsed != '0 || upd_lc_pass_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= '{default: LINE_IDLE};
-      mask_q    <= '0;
-      pending_q <= '0;
+      state_q      <= '{default: LINE_IDLE};
+      mask_q       <= '0;
+      pending_q    <= '0;
+      clear_q      <= '0;
+      activate_q   <= '0;
+      batch_done_q <= 1'b0;
     end else if (line_update) begin
-      state_q   <= state_d;
-      mask_q    <= mask_d;
-      pending_q <= pending_d;
+      state_q      <= state_d;
+      mask_q       <= mask_d;
+      pending_q    <= pending_d;
+      clear_q      <= clear_d & BUILT_LINES;
+      activate_q   <= activate_d & BUILT_LINES;
+      batch_done_q <= batch_done_d;
     end
   end
 
   // ==========================================================================
-  // Effective set
+  // Per-symbol sets
   // ==========================================================================
   // Formed from the state after the boundary's own operations and held for
-  // the whole symbol.
+  // the whole symbol. The batch flag of a symbol sets its error clip and step
+  // shift.
   line_set_t active_q;
-  line_set_t active_base;
+  line_set_t active_moved;
+  line_set_t joining_moved;
   line_set_t effective_q;
+  line_set_t joining_set_q;
+  logic      batch_q;
 
   always_comb begin
     for (int i = 0; i < MAX_LINES; i++) begin
-      active_q[i]    = state_q[i] == LINE_ACTIVE;
-      active_base[i] = state_base[i] == LINE_ACTIVE;
+      active_q[i]      = state_q[i] == LINE_ACTIVE;
+      active_moved[i]  = state_moved[i] == LINE_ACTIVE;
+      joining_moved[i] = state_moved[i] == LINE_JOINING;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      effective_q <= '0;
+      effective_q   <= '0;
+      joining_set_q <= '0;
+      batch_q       <= 1'b0;
     end else if (ing_lc_sym_start) begin
-      effective_q <= active_base & ~mask_base & ing_lc_sym_valid & BUILT_LINES;
+      effective_q   <= active_moved & ~mask_moved & ing_lc_sym_valid & BUILT_LINES;
+      joining_set_q <= joining_moved & ing_lc_sym_valid & BUILT_LINES;
+      batch_q       <= (joining_moved & BUILT_LINES) != '0;
     end
   end
 
   // ==========================================================================
-  // Scale lock and events
+  // Scale lock, batch start and events
   // ==========================================================================
   logic scale_lock_q;
   logic cmd_error_q;
   logic leave_disorder_q;
+  logic join_done_q;
+  logic batch_start_q;
   logic in_service_d;
 
   always_comb begin
@@ -255,10 +353,14 @@ module cwk_vce_line_ctrl
       scale_lock_q     <= 1'b0;
       cmd_error_q      <= 1'b0;
       leave_disorder_q <= 1'b0;
+      join_done_q      <= 1'b0;
+      batch_start_q    <= 1'b0;
     end else begin
       scale_lock_q     <= in_service_d;
       cmd_error_q      <= cmd_refuse;
       leave_disorder_q <= |(collapsed & active_q);
+      join_done_q      <= ing_lc_sym_start && (activated & BUILT_LINES) != '0;
+      batch_start_q    <= JOIN_EN && ing_lc_sym_start && (join_acting & BUILT_LINES) != '0;
     end
   end
 
@@ -274,18 +376,19 @@ module cwk_vce_line_ctrl
 
   assign lc_reg_mask           = mask_q;
   assign lc_all_effective      = effective_q;
+  assign lc_all_joining        = joining_set_q;
+  assign lc_all_batch          = batch_q;
   assign lc_reg_scale_lock     = scale_lock_q;
   assign lc_reg_cmd_error      = cmd_error_q;
   assign lc_reg_leave_disorder = leave_disorder_q;
+  assign lc_reg_join_done      = join_done_q;
+  assign lc_mon_clear          = clear_q;
+  assign lc_mon_batch_live     = (joining_q & BUILT_LINES) != '0;
+  assign lc_upd_batch_start    = batch_start_q;
 
   // A symbol starts only when the previous one's collapse counts are final. A
   // collapse in the cycle of the boundary already counts in its effective set,
   // so no line update is ever left pending here.
   assign lc_ing_sym_ready      = mon_lc_counts_final;
-
-  // No join batch exists until the joining estimator is built
-  assign lc_all_joining        = '0;
-  assign lc_all_batch          = 1'b0;
-  assign lc_reg_join_done      = 1'b0;
 
 endmodule

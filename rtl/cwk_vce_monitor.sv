@@ -11,6 +11,8 @@ module cwk_vce_monitor
   input  line_set_t                      lc_mon_effective,
   input  line_set_t                      lc_mon_joining,
   input  logic                           lc_mon_batch,
+  input  line_set_t                      lc_mon_clear,
+  input  logic                           lc_mon_batch_live,
   input  logic                           ing_mon_sym_start,
   input  logic          [TONE_CNT_W-1:0] ing_mon_tone_count,
   input  logic                           canc_mon_res_valid,
@@ -110,6 +112,44 @@ module cwk_vce_monitor
 
   assign batch_v0 = batch_delay_q[SUMMARY_LAT-1];
 
+  // The clear set and the live batch flag are taken at the end of the sync
+  // symbol: at the summary, or at the next boundary if that comes first, so
+  // a collapse found on the symbol's last tones is included and the next
+  // boundary's operations are not. The tone count latched for the symbol is
+  // held from its end record for a malformed symbol's clearing pass.
+  logic                       res_end;
+  logic                       end_hold_q;
+  line_set_t                  clear_hold_q;
+  logic                       live_hold_q;
+  logic      [TONE_CNT_W-1:0] end_tone_count_q;
+  line_set_t                  clear_v0;
+  logic                       live_v0;
+
+  assign res_end = canc_mon_res_valid && canc_mon_res.sym_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_hold_q <= 1'b0;
+    end else if (res_end) begin
+      end_hold_q <= 1'b0;
+    end else if (ing_mon_sym_start) begin
+      end_hold_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_mon_sym_start && !end_hold_q) begin
+      clear_hold_q <= lc_mon_clear;
+      live_hold_q  <= lc_mon_batch_live;
+    end
+    if (res_end) begin
+      end_tone_count_q <= ing_mon_tone_count;
+    end
+  end
+
+  assign clear_v0 = (end_hold_q ? clear_hold_q : lc_mon_clear) & line_set_t'((1 << NUM_LINES) - 1);
+  assign live_v0  = end_hold_q ? live_hold_q : lc_mon_batch_live;
+
   // ==========================================================================
   // Stage 1: verdict and mean power
   // ==========================================================================
@@ -119,7 +159,7 @@ module cwk_vce_monitor
   logic [  SHIFT_W-1:0] mean_shift_v0;
 
   assign well_formed_v0 = !ef_mon_summary.malformed;
-  assign send_v0        = well_formed_v0 && !ef_mon_summary.overrun;
+  assign send_v0        = !ef_mon_summary.overrun && (well_formed_v0 || clear_v0 != '0);
   assign member_v0      = NUM_LINES'(ef_mon_summary.effective | ef_mon_summary.joining);
   assign mean_shift_v0  = ceil_log2(ef_mon_summary.tone_count);
 
@@ -156,6 +196,9 @@ module cwk_vce_monitor
   logic                       batch_v1;
   logic      [   WALSH_W-1:0] walsh_v1;
   logic      [TONE_CNT_W-1:0] tone_count_v1;
+  logic                       well_formed_v1;
+  line_set_t                  clear_v1;
+  logic                       live_v1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,13 +210,16 @@ module cwk_vce_monitor
 
   always_ff @(posedge clk) begin
     if (ef_mon_valid) begin
-      send_v1       <= send_v0;
-      update_v1     <= well_formed_v0 ? member_v0 : '0;
-      effective_v1  <= ef_mon_summary.effective;
-      joining_v1    <= ef_mon_summary.joining;
-      batch_v1      <= batch_v0;
-      walsh_v1      <= ef_mon_summary.walsh;
-      tone_count_v1 <= ef_mon_summary.tone_count;
+      send_v1        <= send_v0;
+      update_v1      <= well_formed_v0 ? member_v0 : '0;
+      effective_v1   <= ef_mon_summary.effective;
+      joining_v1     <= ef_mon_summary.joining;
+      batch_v1       <= batch_v0;
+      walsh_v1       <= ef_mon_summary.walsh;
+      tone_count_v1  <= well_formed_v0 ? ef_mon_summary.tone_count : end_tone_count_q;
+      well_formed_v1 <= well_formed_v0;
+      clear_v1       <= clear_v0;
+      live_v1        <= live_v0;
     end
   end
 
@@ -192,7 +238,10 @@ module cwk_vce_monitor
 
   always_ff @(posedge clk) begin
     if (valid_v1 && send_v1) begin
-      mon_upd_verdict.accepted   <= gate_mon_accepted_v1;
+      mon_upd_verdict.accepted   <= well_formed_v1 ? gate_mon_accepted_v1 : '0;
+      mon_upd_verdict.clear      <= clear_v1;
+      mon_upd_verdict.malformed  <= !well_formed_v1;
+      mon_upd_verdict.batch_live <= live_v1;
       mon_upd_verdict.effective  <= effective_v1;
       mon_upd_verdict.joining    <= joining_v1;
       mon_upd_verdict.batch      <= batch_v1;

@@ -259,7 +259,12 @@ package cwk_vce_pkg;
     logic [MAX_LINES*ENERGY_W-1:0] power;
   } sync_summary_t;
 
+  // The clear set and the live batch flag are taken at the end of the sync
+  // symbol. A malformed symbol sends a verdict only to clear rows.
   typedef struct packed {
+    line_set_t                   clear;
+    logic                        malformed;
+    logic                        batch_live;
     line_set_t                   accepted;
     line_set_t                   effective;
     line_set_t                   joining;
@@ -268,6 +273,17 @@ package cwk_vce_pkg;
     logic [TONE_CNT_W-1:0]       tone_count;
     logic [MAX_LINES*STAT_W-1:0] power_est;
   } verdict_t;
+
+  // --------------------------------------------------------------------------
+  // Update of one coefficient entry in a pass
+  // --------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    UPD_KEEP  = 3'd0,
+    UPD_TRACK = 3'd1,
+    UPD_ACCUM = 3'd2,
+    UPD_FINAL = 3'd3,
+    UPD_ZERO  = 3'd4
+  } upd_op_e;
 
   // --------------------------------------------------------------------------
   // Canceller pair schedule

@@ -1,5 +1,5 @@
 // ============================================================================
-// cwk_vce_upd_lms.sv : sign-LMS datapath, four coefficients a cycle
+// cwk_vce_upd_lms.sv : update datapath, four coefficients a cycle
 // ============================================================================
 
 module cwk_vce_upd_lms
@@ -20,6 +20,13 @@ module cwk_vce_upd_lms
   input logic         [   CLIP_W+1:0]              ctl_lms_clip_pos,
   input logic         [   CLIP_W+1:0]              ctl_lms_clip_neg,
   input logic         [          3:0]              ctl_lms_leak_shift,
+  input line_set_t                                 ctl_lms_clear,
+  input line_set_t                                 ctl_lms_joining,
+  input line_set_t                                 ctl_lms_join_contrib,
+  input line_set_t                                 ctl_lms_join_final,
+  input line_set_t                                 ctl_lms_join_empty,
+  input line_set_t                                 ctl_lms_join_zero,
+  input logic         [  SHIFT_W-1:0]              ctl_lms_join_base,
   input scale_table_t                              scales,
 
   // read data
@@ -45,6 +52,8 @@ module cwk_vce_upd_lms
   localparam int PAIR_W = 4;
   localparam int ERR_GROUP_W = (NUM_BEATS > 1) ? $clog2(NUM_BEATS) : 1;
   localparam int STEP_DEPTH = 4;
+
+  localparam line_set_t BUILT_LINES = line_set_t'((1 << NUM_LINES) - 1);
 
   localparam logic [LANE_CYCLE_W-1:0] LAST_WORD = LANE_CYCLE_W'(COEF_WORDS - 1);
   localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(PAIRS_PER_BEAT - 1);
@@ -200,7 +209,8 @@ module cwk_vce_upd_lms
   word_meta_t                              meta_s1;
   coef_word_t                              coef_s1;
   scale_t                                  scale_s1;
-  logic       [NUM_LANES-1:0]              change_s1;
+  upd_op_e    [NUM_LANES-1:0]              op_s1;
+  logic       [NUM_LANES-1:0]              empty_s1;
   logic       [NUM_LANES-1:0]              negate_s1;
   logic       [NUM_LANES-1:0][SHIFT_W-1:0] base_s1;
   sample_t    [NUM_LANES-1:0]              error_s1;
@@ -229,6 +239,9 @@ module cwk_vce_upd_lms
     logic    [PAIR_W-1:0] in_line;
     logic    [       1:0] err_group;
     sample_t              error_sel;
+    logic                 pair_built;
+    logic                 join_hit;
+    upd_op_e              op;
 
     // lane cycle c of beat b skips the lane's diagonal pair 4b+k
     assign diagonal   = {beat_s0, 2'(lane)};
@@ -247,11 +260,34 @@ module cwk_vce_upd_lms
       end
     end
 
+    // A clear wins over every other change. An entry of a joining line takes
+    // the estimator's step when its row contributes, and is zeroed when the
+    // batch completes with its row partly summed. Slots of lines outside the
+    // build leave as read.
+    assign pair_built = BUILT_LINES[out_line] && BUILT_LINES[in_line];
+    assign join_hit   = ctl_lms_joining[out_line] || ctl_lms_joining[in_line];
+
+    always_comb begin
+      op = UPD_KEEP;
+      if (!pair_built) begin
+        op = UPD_KEEP;
+      end else if (ctl_lms_clear[out_line] || ctl_lms_clear[in_line]) begin
+        op = UPD_ZERO;
+      end else if (ctl_lms_row_en[out_line] && ctl_lms_col_en[in_line]) begin
+        op = UPD_TRACK;
+      end else if (join_hit && ctl_lms_join_contrib[out_line]) begin
+        op = ctl_lms_join_final[out_line] ? UPD_FINAL : UPD_ACCUM;
+      end else if (join_hit && ctl_lms_join_zero[out_line]) begin
+        op = UPD_ZERO;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (valid_s0) begin
-        change_s1[lane] <= ctl_lms_row_en[out_line] && ctl_lms_col_en[in_line];
+        op_s1[lane]     <= op;
+        empty_s1[lane]  <= ctl_lms_join_empty[out_line];
         negate_s1[lane] <= ctl_lms_walsh_neg[in_line];
-        base_s1[lane]   <= ctl_lms_base_shift[out_line];
+        base_s1[lane]   <= join_hit ? ctl_lms_join_base : ctl_lms_base_shift[out_line];
         error_s1[lane]  <= error_sel;
       end
     end
@@ -289,7 +325,8 @@ module cwk_vce_upd_lms
     ) u_step_re (
       .clk                (clk),
       .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
-      .lms_step_change    (change_s1[lane]),
+      .lms_step_op        (op_s1[lane]),
+      .lms_step_empty     (empty_s1[lane]),
       .lms_step_negate    (negate_s1[lane]),
       .lms_step_base      (base_s1[lane]),
       .lms_step_scale     (scale_s1),
@@ -307,7 +344,8 @@ module cwk_vce_upd_lms
     ) u_step_im (
       .clk                (clk),
       .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
-      .lms_step_change    (change_s1[lane]),
+      .lms_step_op        (op_s1[lane]),
+      .lms_step_empty     (empty_s1[lane]),
       .lms_step_negate    (negate_s1[lane]),
       .lms_step_base      (base_s1[lane]),
       .lms_step_scale     (scale_s1),

@@ -1,5 +1,5 @@
 // ============================================================================
-// cwk_vce_upd_step.sv : step and leakage of one coefficient part
+// cwk_vce_upd_step.sv : update of one coefficient part
 // ============================================================================
 
 module cwk_vce_upd_step
@@ -14,7 +14,8 @@ module cwk_vce_upd_step
   input logic [3:0] lms_step_en,
 
   // stage 1 operands
-  input logic                       lms_step_change,
+  input upd_op_e                    lms_step_op,
+  input logic                       lms_step_empty,
   input logic                       lms_step_negate,
   input logic        [ SHIFT_W-1:0] lms_step_base,
   input scale_t                     lms_step_scale,
@@ -47,10 +48,15 @@ module cwk_vce_upd_step
   localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
 
   // ==========================================================================
-  // Stage 2: Walsh sign, total shift, leakage term
+  // Stage 2: Walsh sign, total shift, leakage term, join sum
   // ==========================================================================
-  logic                      change_s2;
+  // The join sum S' = S + w r wraps at 16 bits. It is formed with the Walsh
+  // sign as an inversion and a carry, so the stage holds one adder for it.
+  upd_op_e                   op_s2;
   logic signed [  ERR_W-1:0] signed_error_s2;
+  logic signed [ COEF_W-1:0] join_sum_s2;
+  logic signed [ COEF_W-1:0] join_base;
+  logic signed [ COEF_W-1:0] join_term;
   logic signed [SHIFT_W-1:0] shift_s2;
   logic signed [ COEF_W-1:0] leak_s2;
   logic signed [ COEF_W-1:0] coef_s2;
@@ -64,9 +70,13 @@ module cwk_vce_upd_step
     end
   end
 
+  assign join_base = lms_step_empty ? '0 : lms_step_coef;
+  assign join_term = lms_step_error ^ {COEF_W{lms_step_negate}};
+
   always_ff @(posedge clk) begin
     if (lms_step_en[0]) begin
-      change_s2       <= lms_step_change;
+      op_s2           <= lms_step_op;
+      join_sum_s2     <= join_base + join_term + COEF_W'(lms_step_negate);
       signed_error_s2 <= lms_step_negate ? -ERR_W'(lms_step_error) : ERR_W'(lms_step_error);
       shift_s2        <= $signed(lms_step_base) + $signed(SHIFT_W'(lms_step_scale));
       leak_s2         <= leak_term;
@@ -77,6 +87,9 @@ module cwk_vce_upd_step
   // ==========================================================================
   // Stage 3: clip, shift direction, leaked coefficient
   // ==========================================================================
+  // A join estimate runs the step path with S' as the step and zero as the
+  // leaked coefficient, which gives sat(-S' shifted). A partial sum, a zero
+  // and an unchanged entry ride on the coefficient and leave as they are.
   logic                       change_s3;
   logic signed [SAMPLE_W-1:0] step_s3;
   logic                       left_s3;
@@ -100,15 +113,23 @@ module cwk_vce_upd_step
     end
   end
 
+  logic final_s2;
+
+  assign final_s2 = op_s2 == UPD_FINAL;
+
   always_ff @(posedge clk) begin
     if (lms_step_en[1]) begin
-      change_s3 <= change_s2;
-      step_s3 <= clipped;
+      change_s3 <= op_s2 == UPD_TRACK || final_s2;
+      step_s3 <= final_s2 ? join_sum_s2 : clipped;
       left_s3 <= !shift_s2[SHIFT_W-1];
       left_amount_s3 <= (shift_s2 > SHIFT_W'(LEFT_MAX)) ? AMOUNT_W'(LEFT_MAX) : AMOUNT_W'(shift_s2);
       right_amount_s3 <= (right_shift > SHIFT_W'(RIGHT_MAX)) ? AMOUNT_W'(RIGHT_MAX) : AMOUNT_W'(right_shift);
-      leaked_s3 <= coef_s2 - leak_s2;
-      coef_s3 <= coef_s2;
+      leaked_s3 <= final_s2 ? '0 : coef_s2 - leak_s2;
+      case (op_s2)
+        UPD_ACCUM: coef_s3 <= join_sum_s2;
+        UPD_ZERO:  coef_s3 <= '0;
+        default:   coef_s3 <= coef_s2;
+      endcase
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// cwk_vce_updater.sv : sign-LMS update pass over all tones
+// cwk_vce_updater.sv : update pass over all tones
 // ============================================================================
 
 module cwk_vce_updater
@@ -15,6 +15,11 @@ module cwk_vce_updater
   // verdict
   input logic     mon_upd_valid,
   input verdict_t mon_upd_verdict,
+
+  // join batches and row clears
+  input  logic      lc_upd_batch_start,
+  output line_set_t upd_lc_cleared,
+  output logic      upd_lc_batch_done,
 
   // coefficient reads
   output logic                   upd_store_coef_rd_req,
@@ -80,12 +85,17 @@ module cwk_vce_updater
   logic      [           3:0] batch_shift_q;
   logic      [           3:0] leak_shift_q;
   logic      [    CLIP_W-1:0] clip_track_q;
+  line_set_t                  clear_q;
+  logic                       malformed_q;
+  logic                       live_q;
+  logic      [   SHIFT_W-1:0] join_base_q;
 
   // The verdict is captured first and the pass starts in the next cycle, so
   // no input reaches the clears of the pass counters. A verdict that arrives
-  // during a pass is ignored here and flagged by the checker.
+  // during a pass is ignored here and flagged by the checker. A verdict with
+  // lines to clear starts a pass without accepted rows.
   assign capture    = mon_upd_valid && !active_q && !capture_q;
-  assign pass_start = capture_q && (accepted_q != '0);
+  assign pass_start = capture_q && (accepted_q != '0 || clear_q != '0);
 
   function automatic logic [LEAD_W-1:0] lead_position(input logic [POWER_W-1:0] value);
     lead_position = '0;
@@ -130,6 +140,10 @@ module cwk_vce_updater
       batch_shift_q <= '0;
       leak_shift_q  <= '0;
       clip_track_q  <= '0;
+      clear_q       <= '0;
+      malformed_q   <= 1'b0;
+      live_q        <= 1'b0;
+      join_base_q   <= '0;
       for (int line = 0; line < MAX_LINES; line++) begin
         lead_q[line]     <= '0;
         step_exp_q[line] <= '0;
@@ -143,6 +157,11 @@ module cwk_vce_updater
       batch_shift_q <= mon_upd_verdict.batch ? cfg.batch_shift : 4'd0;
       leak_shift_q  <= cfg.leak_shift;
       clip_track_q  <= cfg.clip_track;
+      clear_q       <= mon_upd_verdict.clear & LINE_MASK;
+      malformed_q   <= mon_upd_verdict.malformed;
+      live_q        <= mon_upd_verdict.batch_live;
+      // n = 10 + s - PILOT_SHIFT of a join estimate, without s
+      join_base_q   <= SHIFT_W'(10) - SHIFT_W'(cfg.pilot_shift);
       for (int line = 0; line < MAX_LINES; line++) begin
         lead_q[line]     <= lead_position(mon_upd_verdict.power_est[line*POWER_W+:POWER_W]);
         step_exp_q[line] <= cfg.step_exp[line*STEP_EXP_W+:STEP_EXP_W];
@@ -184,6 +203,51 @@ module cwk_vce_updater
       end
     end
   end
+
+  // ==========================================================================
+  // Joining estimator
+  // ==========================================================================
+  line_set_t join_lms_contrib;
+  line_set_t join_lms_final;
+  line_set_t join_lms_empty;
+  line_set_t join_lms_zero;
+  logic      join_ctl_batch_done;
+
+  if (JOIN_EN) begin : g_join
+    cwk_vce_upd_join u_join (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_join_capture   (capture),
+      .ctl_join_busy      (capture_q || active_q),
+      .ctl_join_setup     (setup_q),
+      .ctl_join_accepted  (accepted_q),
+      .ctl_join_effective (effective_q),
+      .ctl_join_joining   (joining_q),
+      .ctl_join_walsh     (walsh_q),
+      .ctl_join_malformed (malformed_q),
+      .ctl_join_live      (live_q),
+      .lc_upd_batch_start (lc_upd_batch_start),
+      .join_lms_contrib   (join_lms_contrib),
+      .join_lms_final     (join_lms_final),
+      .join_lms_empty     (join_lms_empty),
+      .join_lms_zero      (join_lms_zero),
+      .join_ctl_batch_done(join_ctl_batch_done)
+    );
+  end else begin : g_no_join
+    assign join_lms_contrib    = '0;
+    assign join_lms_final      = '0;
+    assign join_lms_empty      = '0;
+    assign join_lms_zero       = '0;
+    assign join_ctl_batch_done = 1'b0;
+
+    logic unused_join;
+    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, join_base_q};
+  end
+
+  // A clearing pass reports its lines, and a completing pass its batch, with
+  // the done pulse.
+  assign upd_lc_cleared    = clear_q;
+  assign upd_lc_batch_done = done_q && join_ctl_batch_done;
 
   // ==========================================================================
   // Read issue
@@ -233,6 +297,13 @@ module cwk_vce_updater
     .ctl_lms_clip_pos       (clip_pos_q),
     .ctl_lms_clip_neg       (clip_neg_q),
     .ctl_lms_leak_shift     (leak_shift_q),
+    .ctl_lms_clear          (clear_q),
+    .ctl_lms_joining        (joining_q),
+    .ctl_lms_join_contrib   (join_lms_contrib),
+    .ctl_lms_join_final     (join_lms_final),
+    .ctl_lms_join_empty     (join_lms_empty),
+    .ctl_lms_join_zero      (join_lms_zero),
+    .ctl_lms_join_base      (join_base_q),
     .scales                 (scales),
     .store_upd_coef_rd_valid(store_upd_coef_rd_valid),
     .ram_upd_coef           (ram_upd_coef),

@@ -10,13 +10,17 @@ module cwk_vce_line_ctrl_chk
 (
   input logic      clk,
   input logic      rst_n,
+  input logic      cfg_feq_en,
   input logic      reg_lc_cmd_valid,
   input line_cmd_e reg_lc_cmd_op,
+  input line_set_t reg_lc_cmd_lines,
   input logic      ing_lc_sym_start,
   input line_set_t ing_lc_sym_valid,
   input logic      mon_lc_counts_final,
   input line_set_t mon_lc_collapse,
   input line_set_t active_q,
+  input line_set_t joining_q,
+  input line_set_t clear_q,
   input line_set_t mask_q,
   input line_set_t lc_reg_pending,
   input logic      cmd_refuse,
@@ -27,7 +31,9 @@ module cwk_vce_line_ctrl_chk
   input logic      lc_ing_sym_ready,
   input logic      lc_reg_cmd_error,
   input logic      lc_reg_leave_disorder,
-  input logic      lc_reg_join_done
+  input logic      lc_reg_join_done,
+  input logic      upd_lc_pass_done,
+  input line_set_t upd_lc_cleared
 );
 
   localparam line_set_t BUILT_LINES = line_set_t'((32'd1 << NUM_LINES) - 32'd1);
@@ -88,10 +94,47 @@ module cwk_vce_line_ctrl_chk
     cmd_refuse |=> lc_reg_cmd_error)
   else $error("refused command without CMD_ERROR");
 
-  a_join_refused :
+  a_join_needs_feq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reg_lc_cmd_valid && reg_lc_cmd_op == CMD_JOIN |-> cmd_refuse)
-  else $error("JOIN accepted without a joining estimator");
+    reg_lc_cmd_valid && reg_lc_cmd_op == CMD_JOIN && !cfg_feq_en |-> cmd_refuse)
+  else $error("JOIN accepted with the FEQ disabled");
+
+  a_join_refused_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_lc_cmd_valid && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN) &&
+      joining_q != '0 && mon_lc_collapse == '0 && !ing_lc_sym_start |-> cmd_refuse)
+  else $error("JOIN or REJOIN accepted while a batch runs");
+
+  a_join_refused_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_lc_cmd_valid && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN) &&
+      (reg_lc_cmd_lines & clear_q & BUILT_LINES) != '0 |-> cmd_refuse)
+  else $error("JOIN or REJOIN accepted for a line in the clear set");
+
+  a_clear_out_of_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (clear_q & (active_q | joining_q)) == '0)
+  else $error("line in the clear set is ACTIVE or JOINING");
+
+  a_clear_leaves_at_pass_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_lc_pass_done |=> (clear_q & $past(upd_lc_cleared & clear_q)) == '0)
+  else $error("cleared line still in the clear set after its pass");
+
+  a_clear_changes_at_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ing_lc_sym_start && mon_lc_collapse == '0 && !upd_lc_pass_done |=> $stable(clear_q))
+  else $error("clear set changed without a boundary, collapse or pass end");
+
+  a_join_done_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_reg_join_done |-> $past(ing_lc_sym_start))
+  else $error("JOIN_DONE without a boundary");
+
+  a_joining_not_effective :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lc_all_joining & lc_all_effective) == '0 && (lc_all_joining == '0 || lc_all_batch))
+  else $error("joining set overlaps the effective set or lacks the batch flag");
 
   a_collapse_freezes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,27 +144,35 @@ module cwk_vce_line_ctrl_chk
 
   a_scale_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lc_reg_scale_lock == (active_q != '0))
+    lc_reg_scale_lock == ((active_q | joining_q) != '0))
   else $error("scale lock differs from the in-service lines");
-
-  a_no_batch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lc_all_joining == '0 && !lc_all_batch && !lc_reg_join_done)
-  else $error("join batch without a joining estimator");
   // verilog_format: on
+
+  if (!JOIN_EN) begin : g_no_batch
+    // verilog_format: off
+    a_no_batch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      joining_q == '0 && lc_all_joining == '0 && !lc_all_batch)
+    else $error("join batch without a joining estimator");
+    // verilog_format: on
+  end
 
 endmodule
 
 bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
+  .cfg_feq_en           (cfg_feq_en),
   .reg_lc_cmd_valid     (reg_lc_cmd_valid),
   .reg_lc_cmd_op        (reg_lc_cmd_op),
+  .reg_lc_cmd_lines     (reg_lc_cmd_lines),
   .ing_lc_sym_start     (ing_lc_sym_start),
   .ing_lc_sym_valid     (ing_lc_sym_valid),
   .mon_lc_counts_final  (mon_lc_counts_final),
   .mon_lc_collapse      (mon_lc_collapse),
   .active_q             (active_q),
+  .joining_q            (joining_q),
+  .clear_q              (clear_q),
   .mask_q               (mask_q),
   .lc_reg_pending       (lc_reg_pending),
   .cmd_refuse           (cmd_refuse),
@@ -132,7 +183,9 @@ bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .lc_ing_sym_ready     (lc_ing_sym_ready),
   .lc_reg_cmd_error     (lc_reg_cmd_error),
   .lc_reg_leave_disorder(lc_reg_leave_disorder),
-  .lc_reg_join_done     (lc_reg_join_done)
+  .lc_reg_join_done     (lc_reg_join_done),
+  .upd_lc_pass_done     (upd_lc_pass_done),
+  .upd_lc_cleared       (upd_lc_cleared)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

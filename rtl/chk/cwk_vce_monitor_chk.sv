@@ -145,9 +145,17 @@ module cwk_vce_monitor_chk
   // verilog_format: off
   a_verdict_follows_summary :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mon_upd_valid |-> $past(ef_mon_valid, 2) && !$past(ef_mon_summary.malformed, 2) &&
-                      !$past(ef_mon_summary.overrun, 2))
-  else $error("verdict without a well-formed summary");
+    mon_upd_valid |-> $past(ef_mon_valid, 2) && !$past(ef_mon_summary.overrun, 2) &&
+                      (!$past(ef_mon_summary.malformed, 2) || mon_upd_verdict.clear != '0))
+  else $error("verdict without a well-formed summary or rows to clear");
+  // verilog_format: on
+
+  // verilog_format: off
+  a_malformed_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> mon_upd_verdict.malformed == $past(ef_mon_summary.malformed, 2) &&
+                      (!mon_upd_verdict.malformed || mon_upd_verdict.accepted == '0))
+  else $error("malformed verdict flag wrong or with accepted rows");
   // verilog_format: on
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_mean

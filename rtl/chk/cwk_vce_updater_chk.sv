@@ -48,13 +48,19 @@ module cwk_vce_updater_chk
   logic commit_fire;
   logic verdict_start;
 
-  assign coef_fire     = upd_store_coef_rd_req && store_upd_coef_rd_gnt;
-  assign tap_fire      = upd_store_tap_rd_req && store_upd_tap_rd_gnt;
-  assign commit_fire   = upd_store_commit_req && store_upd_commit_gnt;
-  assign verdict_start = mon_upd_valid && ((mon_upd_verdict.accepted & LINE_MASK) != '0);
+  assign coef_fire = upd_store_coef_rd_req && store_upd_coef_rd_gnt;
+  assign tap_fire = upd_store_tap_rd_req && store_upd_tap_rd_gnt;
+  assign commit_fire = upd_store_commit_req && store_upd_commit_gnt;
+  assign verdict_start = mon_upd_valid && (((mon_upd_verdict.accepted | mon_upd_verdict.clear) &
+                                             LINE_MASK) != '0);
 
   logic unused_verdict;
-  assign unused_verdict = ^{mon_upd_verdict.batch, mon_upd_verdict.walsh, mon_upd_verdict.power_est};
+  assign unused_verdict = ^{
+    mon_upd_verdict.batch,
+    mon_upd_verdict.walsh,
+    mon_upd_verdict.power_est,
+    mon_upd_verdict.batch_live
+  };
 
   // --------------------------------------------------------------------------
   // Pass start and end
@@ -70,6 +76,11 @@ module cwk_vce_updater_chk
   a_start_raises_active :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_start |-> ##2 upd_all_pass_active)
   else $error("accepted verdict did not start a pass");
+
+  a_malformed_only_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid && mon_upd_verdict.malformed |-> mon_upd_verdict.accepted == '0)
+  else $error("malformed verdict with accepted rows");
 
   a_sets_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,6 +152,8 @@ module cwk_vce_updater_chk
   // --------------------------------------------------------------------------
   line_set_t                   moving_rows_q;
   line_set_t                   moving_cols_q;
+  line_set_t                   clear_q;
+  line_set_t                   joining_q;
   logic      [ TONE_CNT_W-1:0] tone_count_q;
   logic      [ WORD_CNT_W-1:0] coef_reads_q;
   logic      [ WORD_CNT_W-1:0] tap_reads_q;
@@ -156,6 +169,8 @@ module cwk_vce_updater_chk
     if (!rst_n) begin
       moving_rows_q  <= '0;
       moving_cols_q  <= '0;
+      clear_q        <= '0;
+      joining_q      <= '0;
       tone_count_q   <= '0;
       coef_reads_q   <= '0;
       tap_reads_q    <= '0;
@@ -167,6 +182,8 @@ module cwk_vce_updater_chk
       moving_rows_q  <= mon_upd_verdict.accepted & mon_upd_verdict.effective &
                         ~mon_upd_verdict.joining & LINE_MASK;
       moving_cols_q <= mon_upd_verdict.effective & ~mon_upd_verdict.joining & LINE_MASK;
+      clear_q <= mon_upd_verdict.clear & LINE_MASK;
+      joining_q <= JOIN_EN ? (mon_upd_verdict.joining & LINE_MASK) : '0;
       tone_count_q <= mon_upd_verdict.tone_count;
       coef_reads_q <= '0;
       tap_reads_q <= '0;
@@ -306,9 +323,9 @@ module cwk_vce_updater_chk
   // Entries that must not move
   // --------------------------------------------------------------------------
   // Commit writes follow the order of the reads, so the words read are
-  // queued and each write is compared with the head. Every entry whose row
-  // is refused, or whose row or column is not tracked, must be written as
-  // it was read.
+  // queued and each write is compared with the head. An entry that is not
+  // tracked, not cleared and not joining must be written as it was read, and
+  // a cleared entry must be written as zero.
   typedef struct packed {
     logic [COEF_ADDR_W-1:0] addr;
     logic [DATA_W-1:0]      data;
@@ -317,8 +334,15 @@ module cwk_vce_updater_chk
   logic       [COEF_ADDR_W-1:0] read_addr_queue[$];
   read_word_t                   read_word_queue[$];
 
-  function automatic logic entry_moves(input int unsigned word, input int unsigned lane,
-                                       input line_set_t rows, input line_set_t cols);
+  typedef enum logic [1:0] {
+    ENTRY_FROZEN,
+    ENTRY_FREE,
+    ENTRY_CLEARED
+  } entry_kind_e;
+
+  function automatic entry_kind_e entry_kind(input int unsigned word, input int unsigned lane,
+                                             input line_set_t rows, input line_set_t cols,
+                                             input line_set_t cleared, input line_set_t joining);
     int unsigned beat;
     int unsigned cycle;
     int unsigned pair;
@@ -330,9 +354,15 @@ module cwk_vce_updater_chk
     out_line = NUM_LANES * (pair / NUM_LANES) + lane;
     in_line  = NUM_LANES * beat + (pair % NUM_LANES);
     if (out_line >= NUM_LINES || in_line >= NUM_LINES || out_line == in_line) begin
-      return 1'b0;
+      return ENTRY_FROZEN;
     end
-    return rows[out_line] && cols[in_line];
+    if (cleared[out_line] || cleared[in_line]) begin
+      return ENTRY_CLEARED;
+    end
+    if ((rows[out_line] && cols[in_line]) || joining[out_line] || joining[in_line]) begin
+      return ENTRY_FREE;
+    end
+    return ENTRY_FROZEN;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,12 +388,16 @@ module cwk_vce_updater_chk
                  read_word_queue[0].addr);
         end else begin
           for (int lane = 0; lane < NUM_LANES; lane++) begin
-            if (!entry_moves(
-                    int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]),
-                    lane,
-                    moving_rows_q,
-                    moving_cols_q
-                )) begin
+            entry_kind_e kind;
+            kind = entry_kind(
+              int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]),
+              lane,
+              moving_rows_q,
+              moving_cols_q,
+              clear_q,
+              joining_q
+            );
+            if (kind == ENTRY_FROZEN) begin
               a_frozen_entry :
               assert (upd_store_coef_wr_data[32*lane+:32] == read_word_queue[0].data[32*lane+:32])
               else
@@ -372,6 +406,11 @@ module cwk_vce_updater_chk
                     upd_store_coef_wr_addr,
                     lane
                 );
+            end
+            if (kind == ENTRY_CLEARED) begin
+              a_cleared_entry :
+              assert (upd_store_coef_wr_data[32*lane+:32] == '0)
+              else $error("cleared entry not zero: addr %h lane %0d", upd_store_coef_wr_addr, lane);
             end
           end
         end

@@ -154,6 +154,11 @@ module tb_cwk_vce_ctrl;
   logic                           mon_lc_counts_final;
   line_set_t                      mon_lc_collapse;
   logic                           upd_lc_pass_done;
+  line_set_t                      upd_lc_cleared;
+  logic                           upd_lc_batch_done;
+  line_set_t                      lc_mon_clear;
+  logic                           lc_mon_batch_live;
+  logic                           lc_upd_batch_start;
   logic         [ TONE_CNT_W-1:0] store_reg_tone_count;
   logic         [    EPOCH_W-1:0] store_reg_epoch_value;
   logic                           store_reg_fill_busy;
@@ -228,6 +233,8 @@ module tb_cwk_vce_ctrl;
     .mon_lc_counts_final  (mon_lc_counts_final),
     .mon_lc_collapse      (mon_lc_collapse),
     .upd_lc_pass_done     (upd_lc_pass_done),
+    .upd_lc_cleared       (upd_lc_cleared),
+    .upd_lc_batch_done    (upd_lc_batch_done),
     .lc_reg_state         (lc_reg_state),
     .lc_reg_mask          (lc_reg_mask),
     .lc_reg_pending       (lc_reg_pending),
@@ -236,6 +243,9 @@ module tb_cwk_vce_ctrl;
     .lc_all_batch         (lc_all_batch),
     .lc_reg_scale_lock    (lc_reg_scale_lock),
     .lc_ing_sym_ready     (lc_ing_sym_ready),
+    .lc_mon_clear         (lc_mon_clear),
+    .lc_mon_batch_live    (lc_mon_batch_live),
+    .lc_upd_batch_start   (lc_upd_batch_start),
     .lc_reg_cmd_error     (lc_reg_cmd_error),
     .lc_reg_leave_disorder(lc_reg_leave_disorder),
     .lc_reg_join_done     (lc_reg_join_done)
@@ -291,6 +301,13 @@ module tb_cwk_vce_ctrl;
   bit                l_pend_m        [   MAX_LINES];
   bit                l_pend_mask     [   MAX_LINES];
   logic [      15:0] l_effective;
+  logic [      15:0] l_joining;
+  bit                l_batch;
+  logic [      15:0] l_clear;
+  logic [      15:0] l_activate;
+  bit                l_batch_done;
+  bit                l_join_done;
+  bit                l_batch_start;
   bit                l_cmd_error;
   bit                l_disorder;
   bit                l_cmd_valid;
@@ -316,6 +333,13 @@ module tb_cwk_vce_ctrl;
   function automatic bit in_service();
     for (int i = 0; i < MAX_LINES; i++) begin
       if (l_state[i] == S_ACTIVE || l_state[i] == S_JOINING) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit batch_live();
+    for (int i = 0; i < MAX_LINES; i++) begin
+      if (l_state[i] == S_JOINING) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -577,12 +601,19 @@ module tb_cwk_vce_ctrl;
       l_pend_m[i]      = 1'b0;
       l_pend_mask[i]   = 1'b0;
     end
-    l_effective = '0;
-    l_cmd_error = 1'b0;
-    l_disorder  = 1'b0;
-    l_cmd_valid = 1'b0;
-    l_cmd_op    = '0;
-    l_cmd_lines = '0;
+    l_effective   = '0;
+    l_joining     = '0;
+    l_batch       = 1'b0;
+    l_clear       = '0;
+    l_activate    = '0;
+    l_batch_done  = 1'b0;
+    l_join_done   = 1'b0;
+    l_batch_start = 1'b0;
+    l_cmd_error   = 1'b0;
+    l_disorder    = 1'b0;
+    l_cmd_valid   = 1'b0;
+    l_cmd_op      = '0;
+    l_cmd_lines   = '0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -599,9 +630,12 @@ module tb_cwk_vce_ctrl;
     expect_eq("cmd error pulse", lc_reg_cmd_error, l_cmd_error);
     expect_eq("leave disorder pulse", lc_reg_leave_disorder, l_disorder);
     expect_eq("sym ready", lc_ing_sym_ready, mon_lc_counts_final);
-    expect_eq("joining set", lc_all_joining, '0);
-    expect_eq("batch", lc_all_batch, 1'b0);
-    expect_eq("join done", lc_reg_join_done, 1'b0);
+    expect_eq("joining set", lc_all_joining, l_joining);
+    expect_eq("batch", lc_all_batch, l_batch);
+    expect_eq("join done", lc_reg_join_done, l_join_done);
+    expect_eq("clear set", lc_mon_clear, l_clear);
+    expect_eq("batch live", lc_mon_batch_live, batch_live());
+    expect_eq("batch start", lc_upd_batch_start, l_batch_start);
     expect_eq("line command valid", reg_lc_cmd_valid, l_cmd_valid);
     if (l_cmd_valid) begin
       expect_eq("line command op", reg_lc_cmd_op, l_cmd_op);
@@ -654,13 +688,19 @@ module tb_cwk_vce_ctrl;
       bit          write_ok;
       logic [ 7:0] raise;
       logic [ 7:0] clear;
-      logic [ 1:0] state_next  [MAX_LINES];
-      bit          mask_next   [MAX_LINES];
-      bit          pend_s_next [MAX_LINES];
-      bit          pend_m_next [MAX_LINES];
+      logic [ 1:0] state_next    [MAX_LINES];
+      bit          mask_next     [MAX_LINES];
+      bit          pend_s_next   [MAX_LINES];
+      bit          pend_m_next   [MAX_LINES];
       bit          cmd_refused;
       bit          disorder;
       logic [15:0] cmd_lines;
+      logic [15:0] clear_next;
+      logic [15:0] activate_next;
+      logic [15:0] activated;
+      logic [15:0] cleared;
+      bit          batch_running;
+      bit          batch_start;
 
       model_compare();
 
@@ -692,7 +732,7 @@ module tb_cwk_vce_ctrl;
       raise = {
         canc_reg_sat_count != 3'd0,
         store_reg_host_done && m_host_busy,
-        1'b0,
+        l_join_done,
         l_disorder,
         store_reg_epoch,
         ef_reg_overrun,
@@ -741,18 +781,42 @@ module tb_cwk_vce_ctrl;
         end
       end
 
-      // line states: boundary first, then collapses, then the command
+      // line states: boundary first, then a finished batch or cleared lines
+      // become ACTIVE, then collapses, then the command
+      clear_next    = l_clear;
+      activate_next = l_activate;
+      activated     = '0;
+      batch_start   = 1'b0;
       for (int i = 0; i < MAX_LINES; i++) begin
         state_next[i]  = l_state[i];
         mask_next[i]   = l_mask[i];
         pend_s_next[i] = l_pend_s[i];
         pend_m_next[i] = l_pend_m[i];
         if (ing_lc_sym_start) begin
-          if (l_pend_s[i]) state_next[i] = l_pend_target[i];
+          if (l_pend_s[i] && l_pend_target[i] == S_JOINING && !JOIN_EN) begin
+            clear_next[i] = BUILT[i];
+          end else if (l_pend_s[i]) begin
+            state_next[i] = l_pend_target[i];
+          end
+          if (l_pend_s[i] && l_pend_target[i] == S_JOINING && JOIN_EN && BUILT[i]) begin
+            batch_start = 1'b1;
+          end
           if (l_pend_m[i]) mask_next[i] = l_pend_mask[i];
           pend_s_next[i] = 1'b0;
           pend_m_next[i] = 1'b0;
+          if (JOIN_EN && l_batch_done && l_state[i] == S_JOINING &&
+              state_next[i] == S_JOINING) begin
+            state_next[i] = S_ACTIVE;
+            activated[i]  = 1'b1;
+          end
+          if (!JOIN_EN && l_activate[i]) begin
+            state_next[i] = S_ACTIVE;
+            activated[i]  = 1'b1;
+          end
         end
+      end
+      if (ing_lc_sym_start) begin
+        activate_next = '0;
       end
       disorder = 1'b0;
       for (int i = 0; i < NUM_LINES; i++) begin
@@ -760,12 +824,32 @@ module tb_cwk_vce_ctrl;
           state_next[i] = S_FROZEN;
           disorder      = 1'b1;
         end
+        if (mon_lc_collapse[i] && l_state[i] == S_JOINING) begin
+          state_next[i] = S_IDLE;
+          activated[i]  = 1'b0;
+        end
+      end
+      for (int i = 0; i < MAX_LINES; i++) begin
+        if (l_state[i] == S_JOINING && state_next[i] == S_IDLE) clear_next[i] = 1'b1;
       end
       if (ing_lc_sym_start) begin
+        l_batch = 1'b0;
         for (int i = 0; i < MAX_LINES; i++) begin
           l_effective[i] = state_next[i] == S_ACTIVE && !mask_next[i] && ing_lc_sym_valid[i] &&
                            BUILT[i];
+          l_joining[i] = state_next[i] == S_JOINING && ing_lc_sym_valid[i] && BUILT[i];
+          if (state_next[i] == S_JOINING) l_batch = 1'b1;
         end
+      end
+      l_join_done   = ing_lc_sym_start && activated != '0;
+      l_batch_start = batch_start;
+      if (ing_lc_sym_start) l_batch_done = 1'b0;
+      if (upd_lc_pass_done && upd_lc_batch_done && JOIN_EN) l_batch_done = 1'b1;
+
+      // JOIN and REJOIN wait while a batch runs, and for lines being cleared
+      batch_running = 1'b0;
+      for (int i = 0; i < MAX_LINES; i++) begin
+        if (state_next[i] == S_JOINING) batch_running = 1'b1;
       end
       cmd_refused = 1'b0;
       cmd_lines   = l_cmd_lines & BUILT;
@@ -773,27 +857,36 @@ module tb_cwk_vce_ctrl;
         for (int i = 0; i < MAX_LINES; i++) begin
           if (cmd_lines[i]) begin
             case (l_cmd_op)
-              OP_REJOIN:
-              if (pend_s_next[i] || !(state_next[i] == S_IDLE || state_next[i] == S_FROZEN))
+              OP_JOIN, OP_REJOIN:
+              if (pend_s_next[i] || !(state_next[i] == S_IDLE || state_next[i] == S_FROZEN) ||
+                  clear_next[i] || (!ing_lc_sym_start && l_activate[i]))
                 cmd_refused = 1'b1;
-              OP_LEAVE: if (pend_s_next[i] || state_next[i] != S_ACTIVE) cmd_refused = 1'b1;
+              OP_LEAVE:
+              if (pend_s_next[i] || !(state_next[i] == S_ACTIVE || state_next[i] == S_JOINING))
+                cmd_refused = 1'b1;
               OP_MASK, OP_UNMASK: if (pend_m_next[i]) cmd_refused = 1'b1;
               default: cmd_refused = 1'b1;
             endcase
           end
         end
-        if (l_cmd_op == OP_JOIN) cmd_refused = 1'b1;
+        if (l_cmd_op == OP_JOIN && !m_feq_en) cmd_refused = 1'b1;
+        if ((l_cmd_op == OP_JOIN || l_cmd_op == OP_REJOIN) && batch_running) cmd_refused = 1'b1;
+        if (l_cmd_op > 3'd4) cmd_refused = 1'b1;
         if (!cmd_refused) begin
           for (int i = 0; i < MAX_LINES; i++) begin
             if (cmd_lines[i]) begin
               case (l_cmd_op)
+                OP_JOIN: begin
+                  pend_s_next[i]   = 1'b1;
+                  l_pend_target[i] = S_JOINING;
+                end
                 OP_REJOIN: begin
                   pend_s_next[i]   = 1'b1;
                   l_pend_target[i] = S_ACTIVE;
                 end
                 OP_LEAVE: begin
                   pend_s_next[i]   = 1'b1;
-                  l_pend_target[i] = S_FROZEN;
+                  l_pend_target[i] = (state_next[i] == S_JOINING) ? S_IDLE : S_FROZEN;
                 end
                 OP_MASK: begin
                   pend_m_next[i] = 1'b1;
@@ -815,6 +908,12 @@ module tb_cwk_vce_ctrl;
         l_pend_s[i] = pend_s_next[i];
         l_pend_m[i] = pend_m_next[i];
       end
+
+      // a clearing pass ends: its lines leave the clear set, and without the
+      // estimator become ACTIVE at the next boundary
+      cleared     = upd_lc_pass_done ? (upd_lc_cleared & l_clear) : '0;
+      l_clear     = (clear_next & ~cleared) | (clear_next & ~l_clear);
+      l_activate  = JOIN_EN ? '0 : (activate_next | cleared);
       l_cmd_error = l_cmd_valid && cmd_refused;
       l_disorder  = disorder;
       l_cmd_valid = write_ok && paddr == A_LINE_CMD;
@@ -1000,6 +1099,8 @@ module tb_cwk_vce_ctrl;
     mon_lc_counts_final   = 1'b1;
     mon_lc_collapse       = '0;
     upd_lc_pass_done      = 1'b0;
+    upd_lc_cleared        = '0;
+    upd_lc_batch_done     = 1'b0;
     store_reg_tone_count  = TONE_CNT_W'(MAX_TONES);
     store_reg_epoch_value = '0;
     store_reg_fill_busy   = 1'b0;

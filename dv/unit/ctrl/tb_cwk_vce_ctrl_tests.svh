@@ -697,13 +697,13 @@ task automatic t_line_cmds();
   read_expect(A_LINE_EFFECTIVE, 32'h0003);
   read_expect(A_LINE_PENDING, 32'h0);
 
-  // illegal states and JOIN, refused whole
+  // illegal states, and JOIN without the FEQ, refused whole
   line_cmd_expect(OP_LEAVE, 16'h0004, 1'b1);
   line_cmd_expect(OP_LEAVE, 16'h0005, 1'b1);
   line_cmd_expect(OP_REJOIN, 16'h0001, 1'b1);
   line_cmd_expect(OP_JOIN, 16'h0004, 1'b1);
   write_ok(A_CTRL, 32'h1);
-  line_cmd_expect(OP_JOIN, 16'h0004, 1'b1);
+  line_cmd_expect(OP_JOIN, 16'h0005, 1'b1);
   write_ok(A_CTRL, 32'h0);
   read_expect(A_LINE_PENDING, 32'h0);
 
@@ -866,6 +866,113 @@ task automatic t_collapse();
 endtask
 
 // ============================================================================
+// Join batches, row clears and activation
+// ============================================================================
+task automatic pass_end(input line_set_t cleared, input bit batch_done);
+  @(negedge clk);
+  upd_lc_pass_done  = 1'b1;
+  upd_lc_cleared    = cleared;
+  upd_lc_batch_done = batch_done;
+  @(negedge clk);
+  upd_lc_pass_done  = 1'b0;
+  upd_lc_cleared    = '0;
+  upd_lc_batch_done = 1'b0;
+endtask
+
+task automatic t_join();
+  apply_reset();
+  clear_events();
+  line_cmd(OP_REJOIN, 16'h0003);
+  idle(2);
+  boundary();
+  write_ok(A_CTRL, 32'h1);
+
+  if (JOIN_EN) begin
+    // two JOINs before the boundary form one batch, and a REJOIN of
+    // another line meanwhile is legal
+    line_cmd_expect(OP_JOIN, 16'h0004, 1'b0);
+    line_cmd_expect(OP_JOIN, 16'h0008, 1'b0);
+    line_cmd_expect(OP_JOIN, 16'h0004, 1'b1);
+    read_expect(A_LINE_PENDING, 32'h000C);
+    boundary(16'hFFF7);
+    idle(1);
+    expect_eq("batch started", lc_all_batch, 1'b1);
+    expect_eq("joining set of the valid lines", lc_all_joining, 16'h0004);
+    read_expect(A_LINE_STATE, {24'd0, S_JOINING, S_JOINING, S_ACTIVE, S_ACTIVE});
+    read_expect(A_STATUS, 32'h8);
+
+    // a running batch refuses JOIN and REJOIN, a joining line may LEAVE
+    line_cmd_expect(OP_JOIN, 16'h0000, 1'b1);
+    line_cmd_expect(OP_REJOIN, 16'h0000, 1'b1);
+    line_cmd_expect(OP_LEAVE, 16'h0008, 1'b0);
+    boundary();
+    idle(1);
+    expect_eq("left joiner idle", state_of(3), S_IDLE);
+    expect_eq("left joiner in the clear set", lc_mon_clear, 16'h0008);
+    read_expect(A_LINE_PENDING, 32'h0);
+
+    // the batch completes, then becomes ACTIVE at the next boundary
+    clear_events();
+    pass_end(16'h0008, 1'b1);
+    expect_eq("clear set empty after its pass", lc_mon_clear, 16'h0000);
+    expect_eq("still joining before the boundary", state_of(2), S_JOINING);
+    boundary();
+    idle(1);
+    expect_eq("batch active", state_of(2), S_ACTIVE);
+    expect_eq("no batch", lc_all_batch, 1'b0);
+    read_expect(A_EVENT_STATUS, 32'h20);
+    clear_events();
+
+    // a joiner found collapsed drops to IDLE without LEAVE_DISORDER, and is
+    // refused JOIN and REJOIN until its clearing pass ends
+    line_cmd_expect(OP_JOIN, 16'h0008, 1'b0);
+    boundary();
+    collapse_at(cycle + 3, 16'h0008);
+    expect_eq("collapsed joiner idle", state_of(3), S_IDLE);
+    expect_eq("collapsed joiner in the clear set", lc_mon_clear, 16'h0008);
+    read_expect(A_EVENT_STATUS, 32'h0);
+    line_cmd_expect(OP_JOIN, 16'h0008, 1'b1);
+    line_cmd_expect(OP_REJOIN, 16'h0008, 1'b1);
+    pass_end(16'h0000, 1'b0);
+    line_cmd_expect(OP_REJOIN, 16'h0008, 1'b1);
+    pass_end(16'h0008, 1'b0);
+    line_cmd_expect(OP_REJOIN, 16'h0008, 1'b0);
+    boundary();
+    idle(1);
+    expect_eq("rejoined", state_of(3), S_ACTIVE);
+
+    // pending commands act before a finished batch becomes ACTIVE
+    clear_events();
+    line_cmd_expect(OP_JOIN, 16'h0010, 1'b0);
+    boundary();
+    pass_end(16'h0000, 1'b1);
+    line_cmd_expect(OP_LEAVE, 16'h0010, 1'b0);
+    boundary();
+    idle(1);
+    expect_eq("leave before activation", state_of(4), S_IDLE);
+    read_expect(A_EVENT_STATUS, 32'h0);
+  end else begin
+    // the line is cleared in the next pass and becomes ACTIVE after it
+    line_cmd_expect(OP_JOIN, 16'h0004, 1'b0);
+    boundary();
+    idle(1);
+    expect_eq("joined line keeps its state", state_of(2), S_IDLE);
+    expect_eq("joined line in the clear set", lc_mon_clear, 16'h0004);
+    read_expect(A_LINE_PENDING, 32'h0);
+    line_cmd_expect(OP_REJOIN, 16'h0004, 1'b1);
+    boundary();
+    pass_end(16'h0004, 1'b0);
+    line_cmd_expect(OP_REJOIN, 16'h0004, 1'b1);
+    expect_eq("no JOIN_DONE before the boundary", lc_reg_join_done, 1'b0);
+    clear_events();
+    boundary();
+    idle(1);
+    expect_eq("cleared line active", state_of(2), S_ACTIVE);
+    read_expect(A_EVENT_STATUS, 32'h20);
+  end
+endtask
+
+// ============================================================================
 // Random traffic against the model
 // ============================================================================
 bit random_stop;
@@ -881,6 +988,9 @@ task automatic random_environment();
     canc_reg_sat_count = 3'd0;
     ing_lc_sym_start   = 1'b0;
     mon_lc_collapse    = '0;
+    upd_lc_pass_done   = 1'b0;
+    upd_lc_cleared     = '0;
+    upd_lc_batch_done  = 1'b0;
     canc_reg_busy      = $urandom_range(1, 0) == 1;
     if (!rst_n) begin
       quiet               = 0;
@@ -896,6 +1006,11 @@ task automatic random_environment();
     if ($urandom_range(99, 0) == 0) store_reg_epoch_value = 8'($urandom);
     if ($urandom_range(99, 0) == 0)
       store_reg_tone_count = TONE_CNT_W'($urandom_range(MAX_TONES, 1));
+    if ($urandom_range(39, 0) == 0) begin
+      upd_lc_pass_done  = 1'b1;
+      upd_lc_cleared    = 16'($urandom) | lc_mon_clear;
+      upd_lc_batch_done = $urandom_range(1, 0) == 1;
+    end
     if (quiet > 0) begin
       mon_lc_counts_final = 1'b0;
       quiet--;
@@ -912,8 +1027,11 @@ task automatic random_environment();
       end
     end
   end
-  ing_lc_sym_start = 1'b0;
-  mon_lc_collapse  = '0;
+  ing_lc_sym_start  = 1'b0;
+  mon_lc_collapse   = '0;
+  upd_lc_pass_done  = 1'b0;
+  upd_lc_cleared    = '0;
+  upd_lc_batch_done = 1'b0;
 endtask
 
 task automatic random_access();
@@ -928,7 +1046,7 @@ task automatic random_access();
   value  = $urandom;
   strobe = ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'hF;
   if (kind < 30) begin
-    logic [2:0] op = ($urandom_range(9, 0) == 0) ? 3'($urandom) : 3'($urandom_range(4, 1));
+    logic [2:0] op = ($urandom_range(9, 0) == 0) ? 3'($urandom) : 3'($urandom_range(4, 0));
     address = A_LINE_CMD;
     value   = {13'd0, op, 16'($urandom) & 16'($urandom) & 16'($urandom)};
     strobe  = ($urandom_range(15, 0) == 0) ? 4'($urandom) : 4'hF;
@@ -1058,6 +1176,7 @@ initial begin
     if (NUM_LINES >= 4) begin
       t_line_cmds();
       t_collapse();
+      t_join();
     end
     t_reset_mid();
     t_random(3000, 1'b0);

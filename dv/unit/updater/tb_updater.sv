@@ -45,6 +45,9 @@ module tb_updater;
   scale_table_t                   scales;
   logic                           mon_upd_valid = 1'b0;
   verdict_t                       mon_upd_verdict;
+  logic                           lc_upd_batch_start = 1'b0;
+  line_set_t                      upd_lc_cleared;
+  logic                           upd_lc_batch_done;
   logic                           upd_store_coef_rd_req;
   logic         [COEF_ADDR_W-1:0] upd_store_coef_rd_addr;
   logic                           store_upd_coef_rd_gnt;
@@ -79,6 +82,9 @@ module tb_updater;
     .scales                 (scales),
     .mon_upd_valid          (mon_upd_valid),
     .mon_upd_verdict        (mon_upd_verdict),
+    .lc_upd_batch_start     (lc_upd_batch_start),
+    .upd_lc_cleared         (upd_lc_cleared),
+    .upd_lc_batch_done      (upd_lc_batch_done),
     .upd_store_coef_rd_req  (upd_store_coef_rd_req),
     .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
     .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
@@ -404,6 +410,100 @@ module tb_updater;
     return clamp(result, -32768, 32767);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Joining estimator and row clears
+  // --------------------------------------------------------------------------
+  // Records of the Walsh indices each row has summed, and the row flags of
+  // the pass under check, all formed from the verdict and the records.
+  logic      [15:0] rec_model            [MAX_LINES];
+  line_set_t        ref_contrib;
+  line_set_t        ref_final;
+  line_set_t        ref_empty;
+  line_set_t        ref_zero;
+  bit               ref_complete;
+  longint           stat_accum = 0;
+  longint           stat_final = 0;
+  longint           stat_final_sat = 0;
+  longint           stat_final_right = 0;
+  longint           stat_final_tie = 0;
+  longint           stat_final_left = 0;
+  longint           stat_wrap = 0;
+  longint           stat_zeroed = 0;
+  longint           stat_cleared = 0;
+  longint           stat_complete = 0;
+
+  function automatic void join_flags();
+    line_set_t member;
+    bit        all_done;
+    member   = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
+    all_done = 1'b1;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      logic [15:0] after;
+      ref_contrib[row] = JOIN_EN && ref_verdict.accepted[row] && member[row] &&
+          !rec_model[row][ref_verdict.walsh];
+      after = rec_model[row] | (ref_contrib[row] ? (16'd1 << ref_verdict.walsh) : 16'd0);
+      ref_final[row] = ref_contrib[row] && after == 16'hFFFF;
+      ref_empty[row] = rec_model[row] == 16'd0;
+      if (member[row] && after != 16'hFFFF) begin
+        all_done = 1'b0;
+      end
+    end
+    ref_complete = JOIN_EN && ref_verdict.batch_live && !ref_verdict.malformed && all_done;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      ref_zero[row] = ref_complete && row < NUM_LINES && !member[row] &&
+          rec_model[row] != 16'd0 && rec_model[row] != 16'hFFFF;
+    end
+    if (ref_complete) begin
+      stat_complete++;
+    end
+    // the pass's indices enter the records when it starts
+    if (JOIN_EN && ref_verdict.batch_live) begin
+      for (int row = 0; row < MAX_LINES; row++) begin
+        if (ref_contrib[row]) begin
+          rec_model[row][ref_verdict.walsh] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // S' = S + w r modulo 2^16, and the estimate sat(-S' 2^n) or sat(round(-S', -n))
+  function automatic longint join_part(input longint coef, input longint error, input int in_line,
+                                       input int out_line, input int scale);
+    longint sum;
+    longint value;
+    longint remainder;
+    int     shift;
+    sum = (ref_empty[out_line] ? 0 : coef) + walsh_sign(in_line, int'(ref_verdict.walsh)) * error;
+    if (sum > 32767) begin
+      sum -= 65536;
+      stat_wrap++;
+    end else if (sum < -32768) begin
+      sum += 65536;
+      stat_wrap++;
+    end
+    if (!ref_final[out_line]) begin
+      stat_accum++;
+      return sum;
+    end
+    stat_final++;
+    shift = 10 + scale - int'(ref_cfg.pilot_shift);
+    if (shift >= 0) begin
+      value = -sum * (longint'(1) << shift);
+      stat_final_left++;
+    end else begin
+      value = round_even(-sum, -shift);
+      stat_final_right++;
+      remainder = -sum - floor_div_pow2(-sum, -shift) * (longint'(1) << -shift);
+      if (2 * remainder == (longint'(1) << -shift)) begin
+        stat_final_tie++;
+      end
+    end
+    if (value > 32767 || value < -32768) begin
+      stat_final_sat++;
+    end
+    return clamp(value, -32768, 32767);
+  endfunction
+
   function automatic logic [DATA_W-1:0] reference_word(input logic [DATA_W-1:0] old_word,
                                                        input int tone, input int word);
     logic   [DATA_W-1:0] new_word;
@@ -426,18 +526,33 @@ module tb_updater;
       pair     = (lane_cycle < 4 * beat + lane) ? lane_cycle : lane_cycle + 1;
       out_line = 4 * (pair / 4) + lane;
       in_line  = 4 * beat + pair % 4;
-      if (out_line < NUM_LINES && in_line < NUM_LINES && out_line != in_line &&
-          ref_verdict.accepted[out_line] && ref_verdict.effective[out_line] &&
+      if (out_line >= NUM_LINES || in_line >= NUM_LINES || out_line == in_line) begin
+        continue;
+      end
+      error   = err_mem[tone*4+out_line/4][32*(out_line%4)+:32];
+      coef_re = longint'($signed(old_word[32*lane+:16]));
+      coef_im = longint'($signed(old_word[32*lane+16+:16]));
+      if (ref_verdict.clear[out_line] || ref_verdict.clear[in_line]) begin
+        stat_cleared++;
+        new_word[32*lane+:32] = '0;
+      end else if (ref_verdict.accepted[out_line] && ref_verdict.effective[out_line] &&
           ref_verdict.effective[in_line] && !ref_verdict.joining[out_line] &&
           !ref_verdict.joining[in_line]) begin
         stat_changed++;
-        error = err_mem[tone*4+out_line/4][32*(out_line%4)+:32];
-        coef_re = longint'($signed(old_word[32*lane+:16]));
-        coef_im = longint'($signed(old_word[32*lane+16+:16]));
         new_word[32*lane+:16] =
             16'(update_part(coef_re, longint'($signed(error[15:0])), in_line, out_line, scale));
         new_word[32*lane+16+:16] =
             16'(update_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
+      end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
+                   ref_contrib[out_line]) begin
+        new_word[32*lane+:16] =
+            16'(join_part(coef_re, longint'($signed(error[15:0])), in_line, out_line, scale));
+        new_word[32*lane+16+:16] =
+            16'(join_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
+      end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
+                   ref_zero[out_line]) begin
+        stat_zeroed++;
+        new_word[32*lane+:32] = '0;
       end
     end
     return new_word;
@@ -709,6 +824,20 @@ module tb_updater;
     mon_upd_verdict.effective  = effective;
     mon_upd_verdict.joining    = joining;
     mon_upd_verdict.accepted   = accepted;
+    mon_upd_verdict.batch_live = $urandom_range(0, 4) != 0;
+    // lines to clear are out of service, or joiners that dropped out
+    if ($urandom_range(0, 3) == 0) begin
+      for (int line = 0; line < MAX_LINES; line++) begin
+        if (!effective[line] && $urandom_range(0, 2) == 0) begin
+          mon_upd_verdict.clear[line] = 1'b1;
+        end
+      end
+    end
+    // a malformed symbol only clears
+    if ((mon_upd_verdict.clear & LINE_MASK) != '0 && $urandom_range(0, 2) == 0) begin
+      mon_upd_verdict.malformed = 1'b1;
+      mon_upd_verdict.accepted  = '0;
+    end
     mon_upd_verdict.batch      = $urandom_range(0, 1) == 1;
     mon_upd_verdict.walsh      = 4'($urandom_range(0, 15));
     mon_upd_verdict.tone_count = TONE_CNT_W'(tone_count);
@@ -752,6 +881,7 @@ module tb_updater;
   task automatic compute_expected(input int tone_count);
     ref_verdict = mon_upd_verdict;
     ref_cfg     = cfg;
+    join_flags();
     for (int addr = 0; addr < COEF_DEPTH; addr++) begin
       before_mem[addr] = coef_mem[addr];
       expect_mem[addr] = coef_mem[addr];
@@ -822,12 +952,17 @@ module tb_updater;
   // Passes
   // ==========================================================================
   task automatic run_pass(input int tone_count, input string label, input bit loaded_check,
-                          input bit mid_verdict);
+                          input bit mid_verdict, input bit mid_batch_start = 1'b0);
     int unsigned start_cycle;
     int unsigned length;
     int unsigned watchdog;
     bit          done;
+    bit          stale;
     compute_expected(tone_count);
+    stale = 1'b0;
+    if ($test$plusargs("verbose")) begin
+      $display("%s: verdict %p records %p", label, mon_upd_verdict, rec_model);
+    end
     arm_scoreboard(tone_count);
     send_verdict();
     @(posedge clk);
@@ -842,6 +977,29 @@ module tb_updater;
       @(posedge clk);
       if (upd_store_pass_done) begin
         done = 1'b1;
+        if (upd_lc_cleared !== (ref_verdict.clear & LINE_MASK)) begin
+          fail($sformatf(
+               "%s: cleared set %h, expected %h",
+               label,
+               upd_lc_cleared,
+               ref_verdict.clear & LINE_MASK
+               ));
+        end
+        if (upd_lc_batch_done !== (ref_complete && !stale)) begin
+          fail($sformatf(
+               "%s: batch done %0d, expected %0d", label, upd_lc_batch_done, ref_complete && !stale
+               ));
+        end
+      end else if (mid_batch_start && cycle - start_cycle == 60) begin
+        // A batch that starts during the pass clears the records, and the
+        // pass no longer completes a batch.
+        lc_upd_batch_start <= 1'b1;
+        @(posedge clk);
+        lc_upd_batch_start <= 1'b0;
+        stale = 1'b1;
+        for (int row = 0; row < MAX_LINES; row++) begin
+          rec_model[row] = '0;
+        end
       end else if (cycle - start_cycle > watchdog) begin
         fail($sformatf("%s: watchdog after %0d cycles", label, watchdog));
         done = 1'b1;
@@ -851,6 +1009,7 @@ module tb_updater;
         verdict_t held;
         held = mon_upd_verdict;
         mon_upd_verdict.accepted <= '0;
+        mon_upd_verdict.clear    <= '0;
         mon_upd_verdict.walsh    <= ~held.walsh;
         mon_upd_valid            <= 1'b1;
         cfg.step_exp             <= ~cfg.step_exp;
@@ -1007,11 +1166,191 @@ module tb_updater;
     run_pass(tone_count, label, 1'b0, 1'b0);
   endtask
 
+  // A join batch from its start to its completion. The Walsh indices come in
+  // a shuffled order with repeats, and rows are refused now and then. Variant
+  // 1 loses a joiner, which collapses on one sync symbol and is cleared by its
+  // pass, and masks an effective line after a few passes, so its partly
+  // summed row is zeroed at completion. Variant 2 starts a new batch in the
+  // middle of a pass. Variant 3 ends on a malformed sync symbol that only
+  // clears.
+  task automatic run_batch(input int variant);
+    int        tone_count;
+    int        order      [$];
+    int        passes;
+    int        dropout;
+    int        leaver;
+    line_set_t effective;
+    line_set_t joining;
+    bit        completed;
+    string     label;
+    tone_count           = (MAX_TONES < 8) ? MAX_TONES : 8;
+    joining              = '0;
+    joining[NUM_LINES-1] = 1'b1;
+    if (NUM_LINES > 4) begin
+      joining[$urandom_range(0, NUM_LINES-2)] = 1'b1;
+    end
+    effective = LINE_MASK & ~joining;
+    leaver    = -1;
+    dropout   = -1;
+    if (variant == 1 && NUM_LINES > 2) begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (joining[line] && line != NUM_LINES - 1) begin
+          leaver = line;
+        end
+      end
+      if (leaver < 0) begin
+        leaver       = 0;
+        joining[0]   = 1'b1;
+        effective[0] = 1'b0;
+      end
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (effective[line]) begin
+          dropout = line;
+        end
+      end
+    end
+
+    // start of the batch
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b1;
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b0;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      rec_model[row] = '0;
+    end
+
+    for (int index = 0; index < 16; index++) begin
+      order.push_back(index);
+    end
+    order.shuffle();
+    for (int repeat_count = 0; repeat_count < 4; repeat_count++) begin
+      order.insert($urandom_range(1, order.size() - 1), order[$urandom_range(0, 15)]);
+    end
+    if (variant == 2) begin
+      int again[$];
+      for (int index = 0; index < 16; index++) begin
+        again.push_back(index);
+      end
+      again.shuffle();
+      while (order.size() > 8) begin
+        void'(order.pop_back());
+      end
+      order = {order, again};
+    end
+
+    completed = 1'b0;
+    passes    = 0;
+    while (!completed && passes < 48) begin
+      int walsh;
+      // past the planned order, an index that a member row still lacks
+      walsh = $urandom_range(0, 15);
+      if (passes < order.size()) begin
+        walsh = order[passes];
+      end else begin
+        for (int line = 0; line < NUM_LINES; line++) begin
+          if ((effective[line] || joining[line]) && rec_model[line] != 16'hFFFF) begin
+            for (int index = 15; index >= 0; index--) begin
+              if (!rec_model[line][index]) begin
+                walsh = index;
+              end
+            end
+          end
+        end
+      end
+      set_modes(passes);
+      randomize_pass(tone_count);
+      mon_upd_verdict.effective  = effective;
+      mon_upd_verdict.joining    = joining;
+      mon_upd_verdict.clear      = '0;
+      mon_upd_verdict.malformed  = 1'b0;
+      mon_upd_verdict.batch      = 1'b1;
+      mon_upd_verdict.batch_live = 1'b1;
+      mon_upd_verdict.walsh      = 4'(walsh);
+      mon_upd_verdict.accepted   = '0;
+      for (int line = 0; line < MAX_LINES; line++) begin
+        mon_upd_verdict.accepted[line] = (effective[line] || joining[line]) &&
+            $urandom_range(0, 31) != 0;
+      end
+      if ((mon_upd_verdict.accepted & LINE_MASK) == '0) begin
+        mon_upd_verdict.accepted = effective | joining;
+      end
+      // n = 10 + s - PILOT_SHIFT stays at or above zero in variant 0, below
+      // zero in variant 1, and is drawn per pass in the others
+      cfg.pilot_shift = 4'($urandom_range(8, 14));
+      if (variant == 0) begin
+        cfg.pilot_shift = 4'($urandom_range(8, 10));
+      end
+      if (variant == 1 || (variant > 1 && $urandom_range(0, 1) == 1)) begin
+        cfg.pilot_shift = 4'd14;
+        for (int group = 0; group < NUM_SCALE_GROUPS; group++) begin
+          scales[group] = scale_t'($urandom_range(0, 3));
+        end
+      end
+      if (variant == 1 && passes == 5 && leaver >= 0) begin
+        mon_upd_verdict.clear[leaver] = 1'b1;
+      end
+      if (variant == 1 && passes == 6 && leaver >= 0) begin
+        joining[leaver]         = 1'b0;
+        mon_upd_verdict.joining = joining;
+      end
+      if (variant == 1 && passes >= 3 && dropout >= 0) begin
+        effective[dropout]                = 1'b0;
+        mon_upd_verdict.effective         = effective;
+        mon_upd_verdict.accepted[dropout] = 1'b0;
+      end
+      if (variant == 3 && passes == 10) begin
+        mon_upd_verdict.malformed          = 1'b1;
+        mon_upd_verdict.accepted           = '0;
+        mon_upd_verdict.clear              = '0;
+        mon_upd_verdict.clear[NUM_LINES-1] = 1'b1;
+        if (NUM_LINES > 2) begin
+          mon_upd_verdict.clear[NUM_LINES-1] = 1'b0;
+          for (int line = 0; line < NUM_LINES; line++) begin
+            if (!effective[line] && !joining[line]) begin
+              mon_upd_verdict.clear[line] = 1'b1;
+            end
+          end
+          if ((mon_upd_verdict.clear & LINE_MASK) == '0) begin
+            mon_upd_verdict.clear[0] = 1'b1;
+          end
+        end
+      end
+      refresh_errors(tone_count);
+      label = $sformatf("batch %0d pass %0d index %0d", variant, passes, walsh);
+      run_pass(tone_count, label, 1'b0, 1'b0, variant == 2 && passes == 7);
+      if (ref_complete && !(variant == 2 && passes == 7)) begin
+        completed = 1'b1;
+      end
+      passes++;
+      if (variant == 3 && passes == 11) begin
+        // the malformed symbol's clear stands for lines that left for good
+        for (int line = 0; line < NUM_LINES; line++) begin
+          if (ref_verdict.clear[line]) begin
+            effective[line] = 1'b0;
+            joining[line]   = 1'b0;
+          end
+        end
+        if (joining == '0) begin
+          break;
+        end
+      end
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+    $display("batch %0d: %0d passes, completed %0d", variant, passes, completed);
+    if (JOIN_EN && !completed && joining != '0) begin
+      fail($sformatf("batch %0d did not complete in %0d passes", variant, passes));
+    end
+    if (!JOIN_EN && completed) begin
+      fail("batch completed without the estimator");
+    end
+  endtask
+
   // A verdict without accepted rows, or with rows only above the build's
   // lines, starts nothing.
   task automatic check_no_start();
     randomize_pass(4);
     mon_upd_verdict.accepted = mon_upd_verdict.accepted & ~LINE_MASK;
+    mon_upd_verdict.clear    = mon_upd_verdict.clear & ~LINE_MASK;
     send_verdict();
     repeat (20) begin
       @(posedge clk);
@@ -1036,6 +1375,9 @@ module tb_updater;
     repeat (delay) @(posedge clk);
     #0.3 rst_n = 1'b0;
     sb_armed = 1'b0;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      rec_model[row] = '0;
+    end
     repeat (3) begin
       @(posedge clk);
       #0.1;
@@ -1109,9 +1451,12 @@ module tb_updater;
     sb_missed_start = 0;
     sb_offered      = 0;
     sb_tap_writes   = 0;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      rec_model[row] = '0;
+    end
     void'($urandom(seed));
-    $display("updater test: %0d lines, %0d tones, FEQ tracking %0d, seed %0d", NUM_LINES,
-             MAX_TONES, FEQ_TRACK_EN, seed);
+    $display("updater test: %0d lines, %0d tones, FEQ tracking %0d, joining %0d, seed %0d",
+             NUM_LINES, MAX_TONES, FEQ_TRACK_EN, JOIN_EN, seed);
 
     cfg             = '0;
     scales          = '0;
@@ -1135,6 +1480,9 @@ module tb_updater;
     for (int kind = 0; kind < 3; kind++) begin
       run_directed(kind);
     end
+    for (int variant = 0; variant < 4; variant++) begin
+      run_batch(variant);
+    end
     check_no_start();
     check_reset_in_pass(200 + $urandom_range(0, 600));
     check_reset_in_pass($urandom_range(0, 8));
@@ -1152,6 +1500,18 @@ module tb_updater;
     if (stat_left == 0 || stat_right == 0 || stat_nonzero == 0 || stat_sat == 0 ||
         stat_leak == 0) begin
       fail("the random settings missed a class of update");
+    end
+    $display(
+        "join sums %0d, estimates %0d (left %0d, right %0d, ties %0d, saturated %0d), wraps %0d, zeroed %0d, cleared %0d, completions %0d",
+        stat_accum, stat_final, stat_final_left, stat_final_right, stat_final_tie, stat_final_sat,
+        stat_wrap, stat_zeroed, stat_cleared, stat_complete);
+    if (stat_cleared == 0) begin
+      fail("no entry was cleared");
+    end
+    if (JOIN_EN && (stat_accum == 0 || stat_final == 0 || stat_final_left == 0 ||
+                    stat_final_right == 0 || stat_final_sat == 0 || stat_wrap == 0 ||
+                    stat_complete == 0 || (NUM_LINES > 2 && stat_zeroed == 0))) begin
+      fail("the batches missed a class of join update");
     end
     if (FEQ_TRACK_EN) begin
       $display("taps tracked %0d: parts moved %0d, saturated %0d, rounding ties %0d",
