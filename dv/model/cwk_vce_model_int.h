@@ -65,7 +65,7 @@ extern "C" {
    of the design without join batches refuses every JOIN with CMD_ERROR, so
    the model starts refusing and a run that has them sets this with
    cwk_model_set_join_built. */
-#define CWK_MODEL_JOIN_BUILT                0
+#define CWK_MODEL_JOIN_BUILT                1
 
 /* ----------------------------------------------------------------------------
  * Expected egress beats
