@@ -25,11 +25,10 @@ robustness target was measured.
    R1     Serious    A masked active line is tracked open-loop, so its column      Effective and joining sets are latched with the sync errors,  Top-level test mask_converged: row and column unchanged
                      drifts while masked                                           and only pairs of effective lines move                        after 32 masked sync symbols, all pairs back at -45 dB after
                                                                                                                                                  16 updates
-   R2     Serious    A joining line that collapses hangs the batch, and a rejoin   A leaving joiner goes to IDLE, leaves the batch and has its   Model self-test. Design test planned with the joining
-                     applies partial sums                                          row and column cleared in the next pass                       estimator
-   R3     Serious    Column estimates are taken from errors clipped at the         Rows are stored with the joining clip during a batch and      Error former unit test of the batch clip. Join accuracy in
-                     tracking level                                                clipped again to the tracking level for tracked entries       the model self-test; design test planned with the joining
-                                                                                                                                                 estimator
+   R2     Serious    A joining line that collapses hangs the batch, and a rejoin   A leaving joiner goes to IDLE, leaves the batch and has its   Updater and line controller unit tests of batches and
+                     applies partial sums                                          row and column cleared in the next pass                       clears; model self-test. No top-level join test yet
+   R3     Serious    Column estimates are taken from errors clipped at the         Rows are stored with the joining clip during a batch and      Error former unit test of the batch clip, updater unit test
+                     tracking level                                                clipped again to the tracking level for tracked entries       of the second clip; join accuracy in the model self-test
    R4     Serious    The join is written with the wrong sign and the steps ignore  Join writes the negated sum shifted by PILOT_SHIFT and s,     Updater unit test at every group scale. Join accuracy at
                      the group scale                                               the step is a signed shift by exponent, power and s           scales 4 and 7 in the model self-test only
    R5     Serious    In-service tracking absorbs the joiners' pilots               Active-pair steps take BATCH_SHIFT while a batch runs         Updater unit test with the batch flag. In-service residual
@@ -48,10 +47,10 @@ robustness target was measured.
    R14    Minor      A collapse on the last tones misses the next symbol's mask    The next symbol waits until the collapse counts are final     Monitor unit test of a crossing on the last tone, top-level
                                                                                                                                                  test robust
    R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.98 symbols
-   S1     Serious    A line that drops out of a join batch blocks the batch or     A row not in the completing symbol's sets is left out of the  Model self-test. Design test planned with the joining
-                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               estimator
-   S2     Serious    REJOIN after an aborted join applies partial sums to the in-  REJOIN is refused while a line's clear is pending, and a      Model self-test. Design test planned with the joining
-                     service lines                                                 pending clear starts a pass without an accepted sync          estimator
+   S1     Serious    A line that drops out of a join batch blocks the batch or     A row not in the completing symbol's sets is left out of the  Updater unit test of the completing pass; model self-test.
+                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               No top-level join test yet
+   S2     Serious    REJOIN after an aborted join applies partial sums to the in-  REJOIN is refused while a line's clear is pending, and a      Line controller unit test of the refusal, updater unit test
+                     service lines                                                 pending clear starts a pass without an accepted sync          of clear-only passes; model self-test
    S3     Serious    An impulse on the first sync symbol after a restart seeds     After a restart the average is seeded with the lowest of the  Monitor unit test of an impulse on the first symbol after a
                      the gate's average and holds the gate open                    first three energies, and no row is accepted before           restart
    S4     Serious    A tone cut short while its commit is pending never leaves     A tone also leaves flight when the canceller abandons it on   Canceller unit test of abort markers, top-level test
