@@ -198,6 +198,8 @@ test:
 	  $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
 	  $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
 
+include dv/coverage/coverage.mk
+
 # ============================================================================
 # Mutants
 # ============================================================================

@@ -173,11 +173,6 @@ module cwk_vce_regs
 
   assign strobe_full = &pstrb;
 
-  function automatic logic [31:0] merge(input logic [31:0] current, input logic [31:0] data,
-                                        input logic [31:0] mask);
-    return (current & ~mask) | (data & mask);
-  endfunction
-
   // ==========================================================================
   // Register storage
   // ==========================================================================
