@@ -121,7 +121,8 @@ static void test_registers(void) {
   CHECK_EQ("unaligned control write", cwk_model_apb_write(0x009, 1, 0xF), 1);
   CHECK_EQ("control after unaligned write", reg_read(0x008), 0);
 
-  /* this release refuses every JOIN, even with FEQ_EN set */
+  /* a release without join batches refuses every JOIN, even with FEQ_EN set */
+  cwk_model_set_join_built(0);
   CHECK_EQ("feq on", cwk_model_apb_write(0x008, 1, 0xF), 0);
   CHECK_EQ("join unbuilt", cwk_model_apb_write(0x028, 0x00001, 0xF), 0);
   CHECK_EQ("join unbuilt refused", reg_read(0x040) & 2, 2);
