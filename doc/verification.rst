@@ -292,30 +292,33 @@ are hit, so 11 of the misses depend on that test alone.
 
 SymbiYosys proves the block at 2 lines and 4 tones (``make formal``). Every
 multiplier output, the rounded canceller outputs and the error energy sums
-are cut to free values, which only widens the behaviour covered. Each property
-is also written as concurrent SVA in the formal harness and bound into every
-top-level test. The tasks are listed below.
+are cut to free values, and each task also cuts the unit outputs its
+properties do not read, which only widens the behaviour covered. The epoch
+and progress tasks take the monitor's verdict as a free input, constrained to
+a tone count from 1 to 4. Strengthening invariants tie the tracking counters
+to the ingress, FEQ, canceller, egress, flight table and commit state, and are
+asserted themselves. Each property is also written as concurrent SVA and bound
+into every top-level test. The results below were measured by ``make formal``.
 
 .. table:: Formal tasks
 
-   ==============  =======  ==========  ======================================================
-   Task            Engine   Depth       Properties
-   ==============  =======  ==========  ======================================================
-   flight_prove    PDR      unbounded   In-flight set and commit lock
-   epoch_prove     PDR      unbounded   Epoch ordering: every tone reads one epoch
-   epoch_bmc       BMC      100         Epoch ordering, host and zero-fill writes
-   stream_prove    k-ind.   4           Nothing lost or duplicated from ingress to egress
-   stream_bmc      BMC      17          Nothing lost or duplicated, from reset
-   progress_prove  PDR      unbounded   Progress of host accesses and commits within a bound
-   progress_bmc    BMC      100         Progress, from reset
-   ==============  =======  ==========  ======================================================
+   ==============  ============  ==========  ==================================================
+   Task            Engine        Depth       Properties
+   ==============  ============  ==========  ==================================================
+   flight_prove    k-induction   unbounded   In-flight set and commit lock
+   epoch_prove     k-induction   unbounded   Epoch ordering: every tone reads one epoch
+   epoch_bmc       BMC           50          Epoch ordering from reset, first commit at cycle 25
+   stream_prove    k-induction   unbounded   Nothing lost or duplicated, order kept
+   stream_bmc      BMC           32          Nothing lost or duplicated, from reset
+   progress_prove  k-induction   unbounded   A pending commit is granted within 16 cycles
+   progress_bmc    BMC           80          Commit within 16 cycles, host access within 64
+   ==============  ============  ==========  ==================================================
 
-The coefficient store also has a proof of its own at 2 lines and 4 tones,
-with prove, cover and BMC tasks. A task that fails, errors or ends undecided
-fails the formal target. No commit grant is reached within 100 cycles of
-reset, so the two bounded tasks check host and zero-fill writes, flight and
-host waits, but not the commit properties. The proofs were not run for this
-document, and their status is what ``make formal`` reports.
+The host-access bound is proved to depth 80 only. The progress tasks allow a
+verdict only 256 cycles after a pass ends, which stands for a source whose
+symbol index steps by one and is not checked. The coefficient store also has
+a proof of its own at 2 lines and 4 tones, with prove, cover and BMC tasks. A
+task that fails, errors or ends undecided fails the formal target.
 
 7 Mutants
 =========

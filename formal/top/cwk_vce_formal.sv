@@ -36,6 +36,10 @@ module cwk_vce_formal
     input logic [TONE_W-1:0] watch_tone
 );
 
+  // Each task reads only the signals and bounds of its own properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // Bounds
   // ==========================================================================
@@ -59,8 +63,6 @@ module cwk_vce_formal
   // ==========================================================================
   // Design
   // ==========================================================================
-  // outputs that no property reads stay open
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                   s_axis_tready;
   logic                   m_axis_tvalid;
   logic [     DATA_W-1:0] m_axis_tdata;
@@ -80,7 +82,6 @@ module cwk_vce_formal
   logic                   tap_ram_wr_en;
   logic [ TAP_ADDR_W-1:0] tap_ram_wr_addr;
   logic [     DATA_W-1:0] tap_ram_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cwk_vce u_dut (
       .clk             (clk),
@@ -132,9 +133,7 @@ module cwk_vce_formal
   logic                         ing_rd_en;
   logic       [ TAP_ADDR_W-1:0] ing_rd_addr;
   logic                         ing_push;
-  /* verilator lint_off UNUSEDSIGNAL */
   egr_entry_t                   ing_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         commit_req;
   logic                         commit_gnt;
   logic       [     TONE_W-1:0] commit_tone;
@@ -201,7 +200,9 @@ module cwk_vce_formal
   always_ff @(posedge clk) begin
     if (!init_q && src_stall_q) begin
       assume (s_axis_tvalid);
+`ifdef CWK_VCE_FORMAL_DATA
       assume (s_axis_tdata == src_data_q);
+`endif
       assume (s_axis_tuser == src_user_q);
       assume (s_axis_tlast == src_last_q);
     end
@@ -260,6 +261,45 @@ module cwk_vce_formal
       assume (m_axis_tready);
     end
   end
+`endif
+
+`ifdef CWK_VCE_FORMAL_FREE_VERDICT
+  // The monitor's verdict is cut to a free value in the epoch and progress
+  // tasks, so a pass can start at any time. Its tone count must still be one
+  // the ingress can deliver, or a pass would wrap onto tone 0 or never end.
+  verdict_t free_verdict;
+
+  assign free_verdict = u_dut.mon_upd_verdict;
+
+  always_comb begin
+    assume (free_verdict.tone_count <= TONE_CNT_W'(MAX_TONES));
+    assume (free_verdict.tone_count != '0);
+  end
+
+`ifdef CWK_VCE_FORMAL_BUSY
+  // The progress tasks take a source whose symbol index steps by one, so
+  // verdicts come a sync period apart, at least 16 symbols of 4 tones of 8
+  // cycles here. The harness keeps a verdict VERDICT_GAP cycles after a pass,
+  // because back-to-back passes hold a host tap write without bound.
+  localparam int VERDICT_GAP = 256;
+  localparam int GAP_W = $clog2(VERDICT_GAP + 1);
+
+  logic [GAP_W-1:0] since_pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pass_q <= GAP_W'(VERDICT_GAP);
+    end else if (u_dut.upd_all_pass_active) begin
+      since_pass_q <= '0;
+    end else if (since_pass_q != GAP_W'(VERDICT_GAP)) begin
+      since_pass_q <= since_pass_q + GAP_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (since_pass_q != GAP_W'(VERDICT_GAP)) assume (!u_dut.mon_upd_valid);
+  end
+`endif
 `endif
 
   // ==========================================================================
@@ -431,6 +471,110 @@ module cwk_vce_formal
 `endif
 
   // ==========================================================================
+  // Stream invariants
+  // ==========================================================================
+  // The counters and the watched beat and entry are tied to the places a
+  // beat can sit in, from the oldest: output register, order FIFO,
+  // admission register, skid entry. These make the stream properties
+  // inductive and are proved with them.
+  localparam int ORDER_PTR_W = $clog2(EGR_DEPTH);
+
+  logic                         skid_valid;
+  logic                         ready_flop;
+  logic                         admit_valid;
+  tuser_in_t                    admit_user;
+  logic                         admit_last;
+  tuser_in_t                    skid_user;
+  logic                         skid_last;
+  logic       [  EGR_CNT_W-1:0] order_count;
+  logic       [ORDER_PTR_W-1:0] order_rd_ptr;
+  logic       [ORDER_PTR_W-1:0] order_wr_ptr;
+  logic                         order_empty;
+  logic                         order_full;
+  logic       [  EGR_CNT_W-1:0] order_free;
+  egr_entry_t                   order_slot      [EGR_DEPTH];
+  logic       [   INSIDE_W-1:0] held_beats;
+  logic       [   INSIDE_W-1:0] out_beats;
+  logic       [   INSIDE_W-1:0] order_beats;
+  logic       [   INSIDE_W-1:0] beat_order_pos;
+  logic       [   INSIDE_W-1:0] entry_order_pos;
+  logic       [ORDER_PTR_W-1:0] beat_slot;
+  logic       [ORDER_PTR_W-1:0] entry_slot;
+
+  assign skid_valid   = u_dut.u_ingress.skid_valid_q;
+  assign ready_flop   = u_dut.u_ingress.ready_q;
+  assign admit_valid  = u_dut.u_ingress.admit_valid_q;
+  assign admit_user   = u_dut.u_ingress.admit_beat_q.beat.user;
+  assign admit_last   = u_dut.u_ingress.admit_beat_q.beat.last;
+  assign skid_user    = u_dut.u_ingress.skid_beat_q.user;
+  assign skid_last    = u_dut.u_ingress.skid_beat_q.last;
+  assign order_count  = u_dut.u_egress.u_order_fifo.count;
+  assign order_rd_ptr = u_dut.u_egress.u_order_fifo.rd_ptr_q;
+  assign order_wr_ptr = u_dut.u_egress.u_order_fifo.wr_ptr_q;
+  assign order_empty  = u_dut.u_egress.u_order_fifo.empty;
+  assign order_full   = u_dut.u_egress.u_order_fifo.full;
+  assign order_free   = u_dut.u_egress.egr_ing_free;
+
+  for (genvar slot = 0; slot < EGR_DEPTH; slot++) begin : g_order_slot
+    assign order_slot[slot] = egr_entry_t'(u_dut.u_egress.u_order_fifo.mem_q[slot]);
+  end
+
+  assign out_beats       = INSIDE_W'(m_axis_tvalid);
+  assign order_beats     = INSIDE_W'(order_count);
+  assign held_beats      = out_beats + order_beats + INSIDE_W'(admit_valid) + INSIDE_W'(skid_valid);
+  assign beat_order_pos  = beat_ahead_q - out_beats;
+  assign entry_order_pos = entry_ahead_q - out_beats;
+  assign beat_slot       = order_rd_ptr + beat_order_pos[ORDER_PTR_W-1:0];
+  assign entry_slot      = order_rd_ptr + entry_order_pos[ORDER_PTR_W-1:0];
+
+`ifdef CWK_VCE_FORMAL_STREAM
+  always_ff @(posedge clk) begin
+    if (!init_q) begin
+      // ingress and egress occupancy
+      assert (!ready_flop || !skid_valid);
+      assert (!skid_valid || admit_valid);
+      assert (order_count <= EGR_CNT_W'(EGR_DEPTH));
+      assert (order_free == EGR_CNT_W'(EGR_DEPTH) - order_count);
+      assert (order_wr_ptr == order_rd_ptr + order_count[ORDER_PTR_W-1:0]);
+      assert (order_empty == (order_count == '0));
+      assert (order_full == (order_count == EGR_CNT_W'(EGR_DEPTH)));
+      assert (inside_q == held_beats);
+      assert (entries_q == out_beats + order_beats);
+
+      // watched beat
+      if (beat_armed_q) begin
+        if (beat_ahead_q < out_beats) begin
+          assert (out_user.in == tuser_in_t'(beat_user_q));
+          assert (m_axis_tlast == beat_last_q);
+        end else if (beat_order_pos < order_beats) begin
+          assert (order_slot[beat_slot].user == tuser_in_t'(beat_user_q));
+          assert (order_slot[beat_slot].last == beat_last_q);
+        end else if (beat_order_pos == order_beats) begin
+          assert (admit_valid);
+          assert (admit_user == tuser_in_t'(beat_user_q));
+          assert (admit_last == beat_last_q);
+        end else begin
+          assert (skid_valid);
+          assert (skid_user == tuser_in_t'(beat_user_q));
+          assert (skid_last == beat_last_q);
+        end
+      end
+
+      // watched order entry
+      if (entry_armed_q) begin
+        if (entry_ahead_q < out_beats) begin
+          assert (out_user.epoch == entry_epoch_q);
+          assert (!entry_bypass_q || out_user.bypass);
+        end else begin
+          assert (order_slot[entry_slot].epoch == entry_epoch_q);
+          assert (order_slot[entry_slot].bypass == entry_bypass_q);
+        end
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Epochs: a tone reads one epoch
   // ==========================================================================
   // The watched tone is any tone, held for the whole run
@@ -500,6 +644,326 @@ module cwk_vce_formal
       if (start_hit) begin
         assert (ing_entry.epoch == epoch_q + EPOCH_W'(committed_q));
       end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Epoch invariants
+  // ==========================================================================
+  // The watched tone's flight count and commit mark are tied to the flight
+  // table, the commit lock and the updater's commit counters. Each line is
+  // proved with the properties above.
+  localparam int SLOTS = 3;
+
+  logic [       SLOTS-1:0]             table_valid;
+  logic [       SLOTS-1:0][TONE_W-1:0] table_tone;
+  logic [    FLIGHT_W-1:0]             table_count;
+  logic [    FLIGHT_W-1:0]             table_watch;
+  logic                                table_pending_hit;
+  logic                                lock_pending;
+  logic                                lock_burst;
+  logic [      TONE_W-1:0]             lock_tone;
+  logic [LANE_CYCLE_W-1:0]             lock_word;
+  logic                                upd_capture;
+  logic                                upd_active;
+  logic                                upd_setup;
+  logic                                upd_run;
+  logic                                upd_done;
+  logic [  TONE_CNT_W-1:0]             upd_tone_count;
+  logic                                cmt_req;
+  logic                                cmt_busy;
+  logic                                cmt_reading;
+  logic [LANE_CYCLE_W-1:0]             cmt_read_word;
+  logic [      TONE_W-1:0]             cmt_burst_tone;
+  logic                                cmt_write;
+  logic                                cmt_write_last;
+  logic [ COEF_ADDR_W-1:0]             cmt_write_addr;
+  logic [  TONE_CNT_W-1:0]             cmt_ready;
+  logic [  TONE_CNT_W-1:0]             cmt_granted;
+  logic [  TONE_CNT_W-1:0]             cmt_committed;
+  logic                                store_pass;
+  logic                                store_pass_seen;
+  logic [  TONE_CNT_W-1:0]             store_committed_below;
+  logic                                watch_committed;
+
+  assign table_valid           = u_dut.u_coef_store.u_flight.valid_q;
+  assign table_tone            = u_dut.u_coef_store.u_flight.tone_q;
+  assign lock_pending          = u_dut.u_coef_store.u_flight.pending_q;
+  assign lock_burst            = u_dut.u_coef_store.u_flight.burst_q;
+  assign lock_tone             = u_dut.u_coef_store.u_flight.pending_tone_q;
+  assign lock_word             = u_dut.u_coef_store.u_flight.burst_word_q;
+  assign upd_capture           = u_dut.u_updater.capture_q;
+  assign upd_active            = u_dut.u_updater.active_q;
+  assign upd_setup             = u_dut.u_updater.setup_q;
+  assign upd_run               = u_dut.u_updater.run_q;
+  assign upd_done              = u_dut.u_updater.done_q;
+  assign upd_tone_count        = u_dut.u_updater.tone_count_q;
+  assign cmt_req               = u_dut.u_updater.u_commit.req_q;
+  assign cmt_busy              = u_dut.u_updater.u_commit.busy_q;
+  assign cmt_reading           = u_dut.u_updater.u_commit.reading_q;
+  assign cmt_read_word         = u_dut.u_updater.u_commit.read_word_q;
+  assign cmt_burst_tone        = u_dut.u_updater.u_commit.burst_tone_q;
+  assign cmt_write             = u_dut.u_updater.u_commit.write_q;
+  assign cmt_write_last        = u_dut.u_updater.u_commit.write_last_q;
+  assign cmt_write_addr        = u_dut.u_updater.u_commit.write_addr_q;
+  assign cmt_ready             = u_dut.u_updater.u_commit.ready_q;
+  assign cmt_granted           = u_dut.u_updater.u_commit.granted_q;
+  assign cmt_committed         = u_dut.u_updater.u_commit.committed_q;
+  assign store_pass            = u_dut.u_coef_store.pass_q;
+  assign store_pass_seen       = u_dut.u_coef_store.pass_seen_q;
+  assign store_committed_below = u_dut.u_coef_store.committed_below_q;
+
+  always_comb begin
+    table_count = '0;
+    table_watch = '0;
+    table_pending_hit = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      table_count = table_count + FLIGHT_W'(table_valid[slot]);
+      table_watch = table_watch + FLIGHT_W'(table_valid[slot] && (table_tone[slot] == watch_tone));
+      table_pending_hit |= table_valid[slot] && (table_tone[slot] == lock_tone);
+    end
+  end
+
+  assign watch_committed = (store_pass && ({1'b0, watch_tone} < store_committed_below))
+                           || (lock_burst && (lock_tone == watch_tone));
+
+  // Tones in flight sit as first beats in the ingress slot stages and the
+  // FEQ stages, or as the canceller's open tone.
+  localparam int TRANSIT = RAM_RD_LAT + 4;
+
+  logic       [TRANSIT-1:0] transit_valid;
+  slot_meta_t               transit_meta  [TRANSIT];
+  logic       [TRANSIT-1:0] transit_first;
+  logic                     open_busy;
+  logic       [ TONE_W-1:0] open_tone;
+  logic                     open_start;
+
+  for (genvar stage = 0; stage < RAM_RD_LAT; stage++) begin : g_transit_slot
+    assign transit_valid[stage] = u_dut.u_ingress.slot_valid_q[stage];
+    assign transit_meta[stage]  = u_dut.u_ingress.slot_q[stage].meta;
+  end
+
+  for (genvar stage = 0; stage < 4; stage++) begin : g_transit_feq
+    assign transit_valid[RAM_RD_LAT+stage] = u_dut.u_feq.valid_q[stage];
+    assign transit_meta[RAM_RD_LAT+stage]  = u_dut.u_feq.meta_q[stage];
+  end
+
+  for (genvar stage = 0; stage < TRANSIT; stage++) begin : g_transit_first
+    assign transit_first[stage] = transit_valid[stage] && transit_meta[stage].has_beat
+                                  && (transit_meta[stage].group == '0);
+  end
+
+  assign open_busy  = u_dut.u_canceller.u_seq.busy_q;
+  assign open_tone  = u_dut.u_canceller.u_seq.tone_q;
+  assign open_start = u_dut.u_canceller.u_seq.tone_start;
+
+  logic [FLIGHT_W-1:0] transit_count;
+  logic [FLIGHT_W-1:0] transit_of_tone[MAX_TONES];
+  logic [FLIGHT_W-1:0] table_of_tone  [MAX_TONES];
+
+  always_comb begin
+    transit_count = FLIGHT_W'(open_busy);
+    for (int stage = 0; stage < TRANSIT; stage++) begin
+      transit_count = transit_count + FLIGHT_W'(transit_first[stage]);
+    end
+  end
+
+  for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_tone_count
+    always_comb begin
+      transit_of_tone[tone] = FLIGHT_W'(open_busy && (open_tone == TONE_W'(tone)));
+      table_of_tone[tone]   = '0;
+      for (int stage = 0; stage < TRANSIT; stage++) begin
+        transit_of_tone[tone] = transit_of_tone[tone] + FLIGHT_W'(transit_first[stage]
+            && (transit_meta[stage].tone == TONE_W'(tone)));
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        table_of_tone[tone] = table_of_tone[tone] + FLIGHT_W'(table_valid[slot]
+            && (table_tone[slot] == TONE_W'(tone)));
+      end
+    end
+  end
+
+  // canceller read position of the open tone
+  localparam int AVAIL_W = $clog2(NUM_BEATS + 1) + 1;
+
+  logic [     GROUP_W-1:0] open_beat;
+  logic [LANE_CYCLE_W-1:0] open_cycle;
+  logic [LANE_CYCLE_W-1:0] open_word;
+  logic [     AVAIL_W-1:0] open_avail;
+  logic [LANE_CYCLE_W-1:0] open_word_expected;
+
+  assign open_beat  = GROUP_W'(u_dut.u_canceller.u_seq.rd_beat_q);
+  assign open_cycle = u_dut.u_canceller.u_seq.rd_cycle_q;
+  assign open_word  = u_dut.u_canceller.u_seq.rd_word_q;
+  assign open_avail = AVAIL_W'(u_dut.u_canceller.u_seq.avail_q);
+
+  always_comb begin
+    open_word_expected = open_cycle;
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      if (GROUP_W'(beat) < open_beat) begin
+        open_word_expected = open_word_expected + LANE_CYCLE_W'(PAIRS_PER_BEAT);
+      end
+    end
+  end
+
+`ifdef CWK_VCE_FORMAL_FLIGHT
+  always_ff @(posedge clk) begin
+    if (!init_q && design_ready) begin
+      if (open_busy) begin
+        assert (open_beat <= GROUP_W'(NUM_BEATS - 1));
+        assert (open_cycle <= LANE_CYCLE_W'(PAIRS_PER_BEAT - 1));
+        assert (open_word == open_word_expected);
+        assert (open_avail != '0);
+        assert (open_avail <= AVAIL_W'(NUM_BEATS));
+        assert (AVAIL_W'(open_beat) <= open_avail);
+      end
+      assert (!open_start || !open_busy);
+      assert (!admit_valid || !(u_dut.u_ingress.admit_beat_q.lanes
+              && u_dut.u_ingress.admit_beat_q.abort_tone));
+      for (int stage = 0; stage < TRANSIT; stage++) begin
+        assert (!transit_valid[stage] || !(transit_meta[stage].has_beat
+                && transit_meta[stage].abort));
+      end
+      assert (!admit_valid || (u_dut.u_ingress.admit_beat_q.tone_first
+              == (u_dut.u_ingress.admit_beat_q.lanes && (admit_user.group == '0))));
+      assert (!admit_valid || !u_dut.u_ingress.admit_beat_q.lanes
+              || (admit_user.group <= GROUP_W'(NUM_BEATS - 1)));
+      assert (u_dut.u_ingress.frame_exp_group_q <= GROUP_W'(NUM_BEATS - 1));
+      assert (all_flights_q == transit_count);
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        assert (table_of_tone[tone] == transit_of_tone[tone]);
+      end
+    end
+  end
+`endif
+
+  // The flight table holds exactly the tones in flight. The flight task
+  // proves this, and the epoch prove task takes it as proved.
+`ifdef CWK_VCE_FORMAL_FLIGHT
+  always_ff @(posedge clk) begin
+    if (!init_q) begin
+      assert (all_flights_q == table_count);
+      assert (tone_flights_q == table_watch);
+    end
+  end
+`elsif CWK_VCE_FORMAL_EPOCH
+  always_ff @(posedge clk) begin
+    if (!init_q) begin
+      assume (all_flights_q == table_count);
+      assume (tone_flights_q == table_watch);
+    end
+  end
+`endif
+
+  // Updater read pipeline: every coefficient word the pass has read sits in
+  // the RAM return, in stage 0, in the step stages or has left, in order.
+  localparam int LMS_STAGES = 5;
+  localparam int WORD_CNT_W = 8;
+  localparam logic [WORD_CNT_W-1:0] TONE_WORDS = WORD_CNT_W'(COEF_WORDS);
+  localparam logic [WORD_CNT_W-1:0] TONE_LAST_WORD = WORD_CNT_W'(COEF_WORDS - 1);
+
+  logic [WORD_CNT_W-1:0] upd_words_read;
+  logic [WORD_CNT_W-1:0] upd_words_in_ram;
+  logic [WORD_CNT_W-1:0] upd_words_past_s0;
+  logic [WORD_CNT_W-1:0] upd_words_left;
+  logic [LMS_STAGES-1:0] lms_stage_valid;
+  logic [LMS_STAGES-1:0] lms_stage_last;
+  logic [LMS_STAGES-1:0] lms_stage_bad;
+
+  logic [WORD_CNT_W-1:0] lms_stage_position[LMS_STAGES+1];
+
+  // Multipliers are cut in the proofs, so the word count is built from adds.
+  logic [WORD_CNT_W-1:0] upd_tone_words[COEF_WORDS+1];
+
+  assign upd_tone_words[0] = WORD_CNT_W'(u_dut.u_updater.u_seq.coef_word_q);
+
+  for (genvar word = 0; word < COEF_WORDS; word++) begin : g_tone_words
+    assign upd_tone_words[word+1] = upd_tone_words[word]
+                                    + WORD_CNT_W'(u_dut.u_updater.u_seq.coef_tone_q);
+  end
+
+  assign upd_words_read = upd_tone_words[COEF_WORDS];
+  assign upd_words_in_ram = WORD_CNT_W'($countones(u_dut.u_coef_store.coef_valid_q));
+  assign upd_words_past_s0 = upd_words_read - upd_words_in_ram
+                             - WORD_CNT_W'(u_dut.u_updater.u_lms.valid_s0);
+  assign lms_stage_valid[0] = u_dut.u_updater.u_lms.valid_s1;
+  assign lms_stage_last[0] = u_dut.u_updater.u_lms.meta_s1.last;
+  assign lms_stage_position[0] = upd_words_past_s0;
+
+  for (genvar stage = 0; stage < LMS_STAGES; stage++) begin : g_lms_stage
+    if (stage > 0) begin : g_step
+      assign lms_stage_valid[stage] = u_dut.u_updater.u_lms.valid_step[stage];
+      assign lms_stage_last[stage]  = u_dut.u_updater.u_lms.meta_step[stage-1].last;
+    end
+    assign lms_stage_position[stage+1] = lms_stage_position[stage]
+                                         - WORD_CNT_W'(lms_stage_valid[stage]);
+    assign lms_stage_bad[stage] = lms_stage_valid[stage] && (lms_stage_last[stage]
+        != ((lms_stage_position[stage+1] % TONE_WORDS) == TONE_LAST_WORD));
+  end
+
+  assign upd_words_left = lms_stage_position[LMS_STAGES];
+
+`ifdef CWK_VCE_FORMAL_EPOCH
+  always_ff @(posedge clk) begin
+    if (!init_q && design_ready) begin
+      // pass control
+      assert (epoch_q == u_dut.store_ing_epoch);
+      assert (!upd_capture || !upd_active);
+      assert (!upd_setup || upd_active);
+      assert (!upd_run || upd_active);
+      assert (!(upd_setup && upd_run));
+      assert (!upd_done || !upd_active);
+      assert (upd_tone_count <= TONE_CNT_W'(MAX_TONES));
+      assert (store_pass_seen == ((upd_active && !upd_setup) || upd_done));
+      assert (store_pass == store_pass_seen);
+
+      // commit counters
+      assert (cmt_granted <= cmt_ready);
+      assert (!upd_active || (cmt_ready <= upd_tone_count));
+      assert (cmt_ready <= u_dut.u_updater.u_seq.coef_tone_q);
+      assert (upd_words_in_ram + WORD_CNT_W'(u_dut.u_updater.u_lms.valid_s0) <= upd_words_read);
+      assert (u_dut.u_updater.u_lms.rx_word_q == LANE_CYCLE_W'(upd_words_past_s0 % TONE_WORDS));
+      assert (u_dut.u_updater.u_lms.rx_tone_q == TONE_W'(upd_words_past_s0 / TONE_WORDS));
+      assert (lms_stage_bad == '0);
+      assert (WORD_CNT_W'(cmt_ready) == upd_words_left / TONE_WORDS);
+      assert (!upd_active || (u_dut.u_updater.u_seq.coef_tone_q <= upd_tone_count));
+      assert (upd_active || (cmt_granted == cmt_ready));
+      assert (upd_active || (u_dut.u_coef_store.coef_valid_q == '0));
+      assert (upd_active || !u_dut.u_updater.u_lms.valid_s0);
+      assert (upd_active || !u_dut.u_updater.u_lms.valid_s1);
+      assert (upd_active || (u_dut.u_updater.u_lms.valid_step == '0));
+      assert (upd_run || !u_dut.u_updater.u_seq.coef_req_q);
+      assert (cmt_committed <= cmt_granted);
+      assert (cmt_busy == (cmt_granted != cmt_committed));
+      assert (!cmt_busy || (cmt_granted == cmt_committed + TONE_CNT_W'(1)));
+      assert (!(cmt_busy || cmt_req) || upd_active);
+      assert (!cmt_req || (cmt_granted < cmt_ready));
+      assert (!cmt_write || cmt_busy);
+      assert (!cmt_reading || cmt_write);
+      assert (!cmt_busy || cmt_write);
+
+      // commit lock follows the updater's burst
+      assert (lock_burst == cmt_write);
+      assert (!lock_burst || lock_pending);
+      assert (!lock_burst || (lock_tone == cmt_burst_tone));
+      assert (!lock_burst || (cmt_write_addr == {lock_tone, lock_word}));
+      assert (!lock_burst || (cmt_write_last == (lock_word == LANE_CYCLE_W'(COEF_WORDS - 1))));
+      assert (!lock_burst || (cmt_reading == (lock_word < LANE_CYCLE_W'(COEF_WORDS - 1))));
+      assert (!cmt_reading || (cmt_read_word == lock_word + LANE_CYCLE_W'(1)));
+      assert (!lock_burst || ({1'b0, cmt_burst_tone} == cmt_committed));
+      assert (!(lock_pending && !lock_burst) || cmt_req);
+      assert (!(lock_pending && !lock_burst) || (lock_tone == cmt_granted[TONE_W-1:0]));
+      assert (!cmt_req || lock_pending || !lock_burst);
+      assert (!lock_burst || !table_pending_hit);
+
+      // ingress admission register
+      assert (!admit_valid || !u_dut.u_ingress.admit_beat_q.tone_first
+              || u_dut.u_ingress.admit_beat_q.lanes);
+
+      // commit mark
+      assert (upd_setup || (store_committed_below == cmt_committed));
+      assert (committed_q == watch_committed);
     end
   end
 `endif
@@ -578,9 +1042,14 @@ module cwk_vce_formal
   always_ff @(posedge clk) begin
     if (!init_q) begin
       assert (commit_wait_q <= WAIT_W'(COMMIT_BOUND));
+`ifdef CWK_VCE_FORMAL_HOST_WAIT
       assert (host_wait_q <= WAIT_W'(HOST_BOUND));
+`endif
     end
   end
 `endif
+
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

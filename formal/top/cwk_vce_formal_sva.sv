@@ -49,7 +49,11 @@ module cwk_vce_formal_sva
     input logic       [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
     input logic                         upd_store_pass_done,
     input logic                         reg_store_host_req,
-    input logic                         store_reg_host_done
+    input logic                         store_reg_host_done,
+
+    // verdicts, which the proofs take as free inputs
+    input logic     mon_upd_valid,
+    input verdict_t mon_upd_verdict
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -326,6 +330,19 @@ module cwk_vce_formal_sva
   a_progress_host :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
 
+  // ==========================================================================
+  // Verdicts as the proofs take them
+  // ==========================================================================
+  // The epoch and progress proofs cut the verdict to a free value whose tone
+  // count is one the ingress can deliver. This holds the real verdicts to it.
+  a_verdict_tone_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> mon_upd_verdict.tone_count <= TONE_CNT_W'(MAX_TONES));
+
+  a_verdict_tones_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> mon_upd_verdict.tone_count != '0);
+
 endmodule
 
 bind cwk_vce cwk_vce_formal_sva u_formal_sva (
@@ -364,5 +381,7 @@ bind cwk_vce cwk_vce_formal_sva u_formal_sva (
     .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
     .upd_store_pass_done   (upd_store_pass_done),
     .reg_store_host_req    (reg_store_host_req),
-    .store_reg_host_done   (store_reg_host_done)
+    .store_reg_host_done   (store_reg_host_done),
+    .mon_upd_valid         (mon_upd_valid),
+    .mon_upd_verdict       (mon_upd_verdict)
 );
