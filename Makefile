@@ -199,15 +199,17 @@ test:
 	  $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
 
 include dv/coverage/coverage.mk
+include dv/mutants/equiv.mk
 
 # ============================================================================
 # Mutants
 # ============================================================================
 # Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
-# against its unit's test. Survivors fail the target unless waived with a
-# reason in dv/mutants/waivers.tsv.
+# against its unit's test. A survivor fails the target unless its proof of
+# equivalence in dv/mutants/equivalent.tsv passes again first, or it is waived
+# with a reason in dv/mutants/waivers.tsv.
 .PHONY: mutants
-mutants:
+mutants: mutant-equiv
 	@python3 scripts/mutants.py run --jobs $(NPROC)
 
 # ============================================================================

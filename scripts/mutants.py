@@ -25,6 +25,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "unit_tests.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 RUN_TIMEOUT = 900
 
@@ -217,6 +218,9 @@ def run(args):
     units = unit_table()
     waived = {row["id"]: row["reason"] for row in read_rows(
         WAIVERS, ["id", "reason"])}
+    # rows that scripts/mutant_equiv.py proved equivalent to the design
+    proved = {row["id"] for row in read_rows(
+        EQUIVALENT, ["id", "command", "result"])}
     rows = [row for row in read_rows(TABLE, COLUMNS)
             if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
@@ -234,7 +238,9 @@ def run(args):
                 for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict = job.result()
-            if verdict != "killed" and row["id"] in waived:
+            if verdict == "SURVIVED" and row["id"] in proved:
+                verdict = "equivalent (proved)"
+            elif verdict != "killed" and row["id"] in waived:
                 verdict += " (waived: " + waived[row["id"]] + ")"
             elif verdict != "killed":
                 failed += 1
