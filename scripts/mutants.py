@@ -137,10 +137,13 @@ def draw(args):
     units = unit_table()
     new_rows = []
     for unit in args.units:
-        if unit in drawn_units:
+        if unit in drawn_units and not args.extra:
             print(f"{unit}: already drawn")
             continue
-        spec = units[unit]
+        spec = dict(units[unit])
+        if args.extra:
+            # rows added for ones that left the table with their line gone
+            spec["control"], spec["data"] = args.extra.split(":")
         files = sorted(os.path.join("rtl", name)
                        for name in os.listdir(os.path.join(ROOT, "rtl"))
                        if re.fullmatch(spec["pattern"], name))
@@ -255,6 +258,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", default="candlewick")
+    draw_parser.add_argument("--extra", help="control:data rows to add")
     draw_parser.add_argument("units", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="*")
