@@ -324,13 +324,17 @@ task that fails, errors or ends undecided fails the formal target.
 =========
 
 The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults, drawn
-once across the units, half in control logic, each with its old text, new text
-and unit. ``make mutants`` applies each to a copy of the tree and runs its
-unit's test, or the test named for the row where the unit test cannot see it.
-A survivor fails the target unless it is waived with a reason. One row is
-waived: it sits in the no-saturation branch of the rounding primitive, which
-no instance elaborates. These are deliberate test faults and never enter the
-product. The mutants were not run for this document.
+with ``shuf`` across the units, half in control logic, each with its old text,
+new text and unit. These are deliberate test faults and never enter the
+product. ``make mutants`` applies each to a copy of the tree and runs its
+unit's test, or the test named for the row where the unit test cannot see it
+(``dv/mutants/row_tests.tsv``). Rows 25 and 26 left the table when the line
+controller was rewritten and their lines were gone, and rows 31 and 32 were
+drawn in their place. In the last run of ``make mutants`` 26 rows were killed
+by their tests and four survived. The four (rows 4, 22, 23 and 30) are proved
+equivalent to the design by SymbiYosys miters listed in
+``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again before it
+runs the rows. No row is waived.
 
 8 Not Yet Covered
 =================
