@@ -89,17 +89,25 @@ module cwk_vce_store_host
   localparam int QUERY_FILL = 1;
 
   logic [1:0][TONE_W-1:0] query_tone;
+  logic [1:0]             query_busy;
   logic [1:0]             query_locked;
+
+  // Tone in flight or with a commit pending
+  always_comb begin
+    for (int query = 0; query < 2; query++) begin
+      query_busy[query] = ing_store_flight_start && (ing_store_flight_tone == query_tone[query]);
+      for (int slot = 0; slot < FLIGHT_SLOTS; slot++) begin
+        query_busy[query] |= flight_host_valid[slot]
+                          && (flight_host_tone[slot] == query_tone[query]);
+      end
+      query_busy[query] |= flight_host_commit_pending
+                        && (flight_host_commit_tone == query_tone[query]);
+    end
+  end
 
   always_comb begin
     for (int query = 0; query < 2; query++) begin
-      query_locked[query] = ing_store_flight_start && (ing_store_flight_tone == query_tone[query]);
-      for (int slot = 0; slot < FLIGHT_SLOTS; slot++) begin
-        query_locked[query] |= flight_host_valid[slot]
-                            && (flight_host_tone[slot] == query_tone[query]);
-      end
-      query_locked[query] |= flight_host_commit_pending
-                          && (flight_host_commit_tone == query_tone[query]);
+      query_locked[query] = query_busy[query];
       query_locked[query] |= upd_store_pass_active
                           && ({1'b0, query_tone[query]} >= upd_store_commit_below)
                           && (({1'b0, query_tone[query]} < upd_store_read_below)
@@ -214,16 +222,11 @@ module cwk_vce_store_host
 
   assign host_tap_taps = !reg_store_host_addr[TAP_ADDR_W-1];
 
-  always_comb begin
-    tap_locked = ing_store_flight_start && (ing_store_flight_tone == host_tone);
-    for (int slot = 0; slot < FLIGHT_SLOTS; slot++) begin
-      tap_locked |= flight_host_valid[slot] && (flight_host_tone[slot] == host_tone);
-    end
-    tap_locked |= flight_host_commit_pending && (flight_host_commit_tone == host_tone);
-    tap_locked |= FEQ_TRACK_EN && upd_store_pass_active
-               && ({1'b0, host_tone} >= upd_store_commit_below)
-               && ({1'b0, host_tone} < upd_store_read_below + TONE_CNT_W'(TAP_READ_AHEAD));
-  end
+  assign tap_locked = query_busy[QUERY_HOST]
+                   || (FEQ_TRACK_EN && upd_store_pass_active
+                       && ({1'b0, host_tone} >= upd_store_commit_below)
+                       && ({1'b0, host_tone} < upd_store_read_below
+                                              + TONE_CNT_W'(TAP_READ_AHEAD)));
 
   assign host_waiting = (state_q == HOST_WAIT);
 
