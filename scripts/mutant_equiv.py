@@ -27,9 +27,8 @@ import re
 import subprocess
 import sys
 
-from mutants import COLUMNS, ROOT, TABLE, read_rows
-
-EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+import mutants
+from mutants import COLUMNS, EQUIVALENT, ROOT, TABLE, read_rows
 FILE_LIST = os.path.join(ROOT, "rtl", "cwk_vce.f")
 SMALL = ["CWK_VCE_NUM_LINES=2", "CWK_VCE_MAX_TONES=4"]
 SUFFIX = "_mutant"
@@ -55,15 +54,10 @@ def module_name(text):
 
 
 def apply_row(row, text):
-    lines = text.splitlines(keepends=True)
-    matches = [index for index, line in enumerate(lines)
-               if line.strip() == row["old"]]
-    if not matches:
+    mutated = mutants.apply_row(row, text)
+    if mutated is None:
         sys.exit(f"row {row['id']}: line gone from {row['file']}")
-    number = min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    return "".join(lines)
+    return mutated
 
 
 def instantiates(text, names):

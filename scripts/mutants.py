@@ -184,23 +184,33 @@ def copy_tree(work):
         shutil.copy2(source, target)
 
 
+def apply_row(row, text):
+    """The text with the row's line replaced, or None when the line is gone.
+
+    The line is found by its text, nearest to where it was drawn, so that
+    edits above it do not retire the row.
+    """
+    lines = text.splitlines(keepends=True)
+    matches = [index for index, line in enumerate(lines)
+               if line.strip() == row["old"]]
+    if not matches:
+        return None
+    number = min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
 def run_one(row, command):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(work)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
-        text = handle.readlines()
-    # The line is found by its text, nearest to where it was drawn, so that
-    # edits above it do not retire the row.
-    matches = [index for index, line in enumerate(text)
-               if line.strip() == row["old"]]
-    if not matches:
+        mutated = apply_row(row, handle.read())
+    if mutated is None:
         return row, "line gone"
-    number = min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
-    indent = text[number][:len(text[number]) - len(text[number].lstrip())]
-    text[number] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
-        handle.writelines(text)
+        handle.write(mutated)
     log = open(os.path.join(work, "mutant.log"), "w")
     built = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
