@@ -211,20 +211,28 @@ def run_one(row, command):
         return row, "line gone"
     with open(target, "w") as handle:
         handle.write(mutated)
-    log = open(os.path.join(work, "mutant.log"), "w")
+    verdict = run_in_copy(work, command, open(work + ".log", "w"))
+    # The copy and its build take several hundred megabytes; only the log
+    # is kept, next to where the copy was, unless the row survived.
+    if verdict != "SURVIVED":
+        shutil.rmtree(work, ignore_errors=True)
+    return row, verdict
+
+
+def run_in_copy(work, command, log):
     built = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
          "-Wno-style", "-f", "rtl/cwk_vce.f", "--top-module", "cwk_vce"],
         cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
-        return row, "build error"
+        return "build error"
     try:
         result = subprocess.run(["bash", "-c", command], cwd=work,
                                 stdout=log, stderr=subprocess.STDOUT,
                                 timeout=RUN_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row, "time-out"
-    return row, "killed" if result.returncode != 0 else "SURVIVED"
+        return "time-out"
+    return "killed" if result.returncode != 0 else "SURVIVED"
 
 
 def run(args):
