@@ -551,6 +551,9 @@ module cwk_vce_tb_tests;
   // ==========================================================================
   `include "cwk_vce_tb_tests_body.svh"
   `include "cwk_vce_tb_tests_update.svh"
+  `include "cwk_vce_tb_tests_join.svh"
+  `include "cwk_vce_tb_tests_join_cases.svh"
+  `include "cwk_vce_tb_tests_cover.svh"
 
   // ==========================================================================
   // Dispatch
@@ -628,7 +631,14 @@ module cwk_vce_tb_tests;
       "reset_mid_pass":    test_reset_mid_pass();
       "robust":            test_robust();
       "pass_length":       test_pass_length();
-      default:             fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        found = 1'b0;
+        if (!found) dispatch_join(name, found);
+        if (!found) dispatch_join_cases(name, found);
+        if (!found) dispatch_cover(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
     finish_test();
   endtask
