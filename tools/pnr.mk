@@ -1,0 +1,210 @@
+# ============================================================================
+# pnr.mk : reduced-size layout, equivalence and netlist tests
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Size and units
+# ----------------------------------------------------------------------------
+# The smallest build (2 lines, 4 tones) still synthesizes to some 76,000
+# cells, so every unit is laid out alone from one config and one SDC.
+PNR_BUILD    ?= build/pnr
+PNR_DEFINES  ?= CWK_RAM_MACRO=1 CWK_VCE_NUM_LINES=2 CWK_VCE_MAX_TONES=4
+PNR_UNITS    ?= ingress feq canceller egress coef_store error_former \
+                monitor updater line_ctrl regs
+PNR_TOP      ?= cwk_vce
+PNR_CONFIG   ?= syn/pnr/config.mk
+PNR_SDC      ?= syn/pnr/cwk_vce_pnr.sdc
+PNR_REPORTER ?= syn/pnr/route_report.tcl
+PNR_RESET_TB ?= syn/pnr/cwk_vce_reset_tb.sv
+PNR_TEST     ?= smoke
+PNR_SEED     ?= 1
+
+# ----------------------------------------------------------------------------
+# Tools
+# ----------------------------------------------------------------------------
+PNR_ROUTER      ?= $(shell command -v laypnr)
+PNR_ROUTER_VER  ?= laypnr -version
+PNR_EQ          ?= eqcheck
+PNR_EQ_VER      ?= eqcheck --version
+PNR_EQ_WALL     ?= 900
+PNR_SIM         ?= poppy
+PNR_CELL_MODELS ?= $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_$(SYN_VT)_TT_*.v)) \
+                   $(SYN_PLATFORM)/verilog/stdcell/empty.v
+
+pnr_empty :=
+pnr_space := $(pnr_empty) $(pnr_empty)
+pnr_comma := ,
+
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+           -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+           PNR_UNIT=$(1) PNR_BUILD_DIR=$(abspath $(PNR_BUILD)) OPENROAD_EXE=$(PNR_ROUTER) \
+           NUM_CORES=$(NPROC)
+
+pnr_sim = $(PNR_SIM) sim --timescale 1ns/1ps -nospecify $(addprefix +define+,$(PNR_DEFINES)) \
+          rtl/cwk_vce_pkg.sv $(PNR_BUILD)/block/syn/$(PNR_TOP).v $(PNR_CELL_MODELS)
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+# Every step runs even when an earlier unit fails. pnr-check then reads each
+# step's status and report and fails on any that is missing or short.
+.PHONY: pnr pnr-inputs pnr-synth pnr-gls pnr-check pnr-versions
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=pnr-unit-%) pnr-gls || true
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-inputs: synth-inputs
+	@test -n "$(PNR_ROUTER)" || { echo "router not found"; exit 1; }
+	@command -v $(PNR_EQ) > /dev/null || { echo "missing $(PNR_EQ)"; exit 1; }
+	@command -v $(PNR_SIM) > /dev/null || { echo "missing $(PNR_SIM)"; exit 1; }
+	@for input in $(PNR_CONFIG) $(PNR_SDC) $(PNR_REPORTER) $(PNR_RESET_TB) $(PNR_CELL_MODELS); do \
+	  test -f $$input || { echo "missing layout input $$input"; exit 1; }; \
+	done
+
+pnr-versions:
+	@$(PNR_ROUTER_VER)
+	@$(PNR_EQ_VER)
+
+# ----------------------------------------------------------------------------
+# Synthesis of the reduced size
+# ----------------------------------------------------------------------------
+# The block netlist feeds the netlist tests, the unit netlists the layouts.
+pnr-synth: SYN_DEFINES = $(PNR_DEFINES)
+pnr-synth: pnr-inputs
+	@rm -rf $(PNR_BUILD)
+	$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn)
+	$(foreach unit,$(PNR_UNITS),$(call syn_run,cwk_vce_$(unit),$(PNR_BUILD)/$(unit)/syn))
+
+# ----------------------------------------------------------------------------
+# Layout, report and equivalence of one unit
+# ----------------------------------------------------------------------------
+# Each status file holds the exit code and the seconds taken. The routed
+# netlist is proved against the RTL of the same size, with registers free to
+# be merged or moved, and only exit 0 counts.
+pnr-unit-%:
+	@test -s $(PNR_BUILD)/$*/syn/cwk_vce_$*.v || { echo "no netlist of $*, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/eq $(PNR_BUILD)/$*/*.status $(PNR_BUILD)/$*/route_report.txt
+	@echo "layout of $*"
+	@start=$$(date +%s); rc=0; \
+	$(call pnr_flow,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 || rc=$$?; \
+	if [ $$rc = 0 ]; then \
+	  PNR_REPORT=$(abspath $(PNR_BUILD)/$*/route_report.txt) \
+	  $(call pnr_flow,$*) run RUN_SCRIPT=$(abspath $(PNR_REPORTER)) \
+	    > $(PNR_BUILD)/$*/route_report.log 2>&1 || rc=$$?; \
+	fi; \
+	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/layout.status; \
+	[ $$rc = 0 ] || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout of $* failed"; exit 1; }
+	@echo "equivalence of $*"
+	@mkdir -p $(PNR_BUILD)/$*/eq/in
+	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
+	@$(SYN_TOOL) ref --top cwk_vce_$* $(addprefix -D ,$(PNR_DEFINES)) -f $(SYN_FILE_LIST) \
+	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/findings.txt \
+	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 \
+	  || { echo "1 0" > $(PNR_BUILD)/$*/eq.status; tail -5 $(PNR_BUILD)/$*/eq/ref.log; exit 1; }
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'cwk_vce_$*'"; \
+	  echo "verilog_design2_top: 'cwk_vce_$*'"; \
+	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIB_FILES),'$(abspath $(lib))'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eq.log"; \
+	} > $(PNR_BUILD)/$*/eq/job.yaml
+	@start=$$(date +%s); rc=0; \
+	( cd $$(realpath $(PNR_BUILD)/$*/eq) && $(PNR_EQ) --config job.yaml > eq.out 2>&1 ) || rc=$$?; \
+	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/eq.status; \
+	grep -h "Verdict" $(PNR_BUILD)/$*/eq/eq.out | sed 's/^.*Verdict/  verdict/' | cut -c1-100; \
+	[ $$rc = 0 ] || { echo "equivalence of $* failed (exit $$rc)"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Netlist tests
+# ----------------------------------------------------------------------------
+# Both runs start every register of the block netlist at x. The top-level
+# test must pass, and the reset test must see every control output known.
+pnr-gls:
+	@test -s $(PNR_BUILD)/block/syn/$(PNR_TOP).v || { echo "no block netlist, run make pnr-synth"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/gls
+	@rm -f $(PNR_BUILD)/gls/*.status
+	@echo "netlist test $(PNR_TEST), seed $(PNR_SEED)"
+	@start=$$(date +%s); rc=0; \
+	$(pnr_sim) -f $(TB_LIST) $(MODEL_C) -I dv/model --top tb --seed $(PNR_SEED) \
+	  +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) > $(PNR_BUILD)/gls/$(PNR_TEST).log 2>&1 || rc=$$?; \
+	grep -q "^TEST PASSED $(PNR_TEST)" $(PNR_BUILD)/gls/$(PNR_TEST).log || [ $$rc != 0 ] || rc=2; \
+	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/gls/test.status; \
+	tail -3 $(PNR_BUILD)/gls/$(PNR_TEST).log
+	@echo "netlist reset test"
+	@start=$$(date +%s); rc=0; \
+	$(pnr_sim) $(PNR_RESET_TB) --top cwk_vce_reset_tb > $(PNR_BUILD)/gls/reset.log 2>&1 || rc=$$?; \
+	grep -q "^RESET CHECK PASSED" $(PNR_BUILD)/gls/reset.log || [ $$rc != 0 ] || rc=2; \
+	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/gls/reset.status; \
+	tail -3 $(PNR_BUILD)/gls/reset.log
+
+# ----------------------------------------------------------------------------
+# Check and results
+# ----------------------------------------------------------------------------
+# A unit passes with its layout and report run, no unrouted net, no router
+# violation (no marker and an empty violation report), setup and hold slack of
+# 0 or more at WC and BC, and an equivalence exit of 0. Any missing figure
+# fails it.
+pnr-check:
+	@{ \
+	  echo "Layout on ASAP7 RVT, corners WC (SS 0.63 V 100 C) and BC (FF 0.77 V 25 C), clock 1739 ps"; \
+	  echo "Build: $(PNR_DEFINES), every unit laid out alone; measured by make pnr"; \
+	  echo; \
+	  printf "%-13s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    unit cells area_um2 wc_setup wc_hold bc_setup bc_hold drc routed_nets eq layout_s eq_s verdict; \
+	} > $(PNR_BUILD)/results.txt
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  dir=$(PNR_BUILD)/$$unit; report=$$dir/route_report.txt; \
+	  drc_file=$$dir/flow/reports/asap7/$$unit/base/5_route_drc.rpt; \
+	  layout_rc=missing; layout_s=-; eq_rc=missing; eq_s=-; \
+	  [ ! -s $$dir/layout.status ] || read layout_rc layout_s < $$dir/layout.status; \
+	  [ ! -s $$dir/eq.status ] || read eq_rc eq_s < $$dir/eq.status; \
+	  figure() { awk -v key="$$1" '$$1 == key { print $$2; found = 1 } END { if (!found) print "missing" }' $$report 2>/dev/null || echo missing; }; \
+	  slack() { awk -v corner="$$1" -v check="$$2" '$$1 == "slack" && $$2 == corner && $$3 == check { print $$4; found = 1 } END { if (!found) print "missing" }' $$report 2>/dev/null || echo missing; }; \
+	  cells=$$(figure cells); area=$$(figure area_um2); nets=$$(figure signal_nets); \
+	  unrouted=$$(figure unrouted_nets); drc=$$(figure drc_markers); \
+	  wc_setup=$$(slack WC setup); wc_hold=$$(slack WC hold); \
+	  bc_setup=$$(slack BC setup); bc_hold=$$(slack BC hold); \
+	  reasons=""; \
+	  [ "$$layout_rc" = 0 ] || reasons="$$reasons layout($$layout_rc)"; \
+	  [ "$$unrouted" = 0 ] || reasons="$$reasons unrouted($$unrouted)"; \
+	  [ "$$drc" = 0 ] || reasons="$$reasons drc($$drc)"; \
+	  if [ ! -f $$drc_file ]; then reasons="$$reasons no_drc_report"; \
+	  elif [ -s $$drc_file ]; then reasons="$$reasons drc_report_not_empty"; fi; \
+	  for value in $$wc_setup $$wc_hold $$bc_setup $$bc_hold; do \
+	    awk -v slack="$$value" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$$/ && slack + 0 >= 0) }' \
+	      || { reasons="$$reasons slack"; break; }; \
+	  done; \
+	  [ "$$eq_rc" = 0 ] || reasons="$$reasons eq($$eq_rc)"; \
+	  verdict=pass; [ -z "$$reasons" ] || { verdict="FAIL:$$reasons"; failed=1; }; \
+	  routed=missing; \
+	  if [ "$$nets" != missing ] && [ "$$unrouted" != missing ]; then routed="$$((nets - unrouted))/$$nets"; fi; \
+	  printf "%-13s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    $$unit $$cells $$area $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc \
+	    $$routed \
+	    $$( [ "$$eq_rc" = 0 ] && echo pass || echo "exit_$$eq_rc" ) $$layout_s $$eq_s "$$verdict" \
+	    >> $(PNR_BUILD)/results.txt; \
+	done; \
+	echo >> $(PNR_BUILD)/results.txt; \
+	for run in test reset; do \
+	  rc=missing; seconds=-; \
+	  [ ! -s $(PNR_BUILD)/gls/$$run.status ] || read rc seconds < $(PNR_BUILD)/gls/$$run.status; \
+	  name=$$run; [ $$run = test ] && name="top-level test $(PNR_TEST), seed $(PNR_SEED)"; \
+	  [ $$run = reset ] && name="reset from x, control outputs known"; \
+	  verdict=pass; [ "$$rc" = 0 ] || { verdict="FAIL (exit $$rc)"; failed=1; }; \
+	  printf "Block netlist, %-40s %s, %s s\n" "$$name:" "$$verdict" $$seconds >> $(PNR_BUILD)/results.txt; \
+	done; \
+	block=$$(awk '{ print $$2 }' $(PNR_BUILD)/block/syn/summary.txt 2>/dev/null); \
+	echo "Block netlist cells: $${block:-missing}" >> $(PNR_BUILD)/results.txt; \
+	cat $(PNR_BUILD)/results.txt; \
+	[ $$failed = 0 ] || { echo "make pnr failed"; exit 1; }
