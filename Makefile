@@ -20,6 +20,7 @@ SEED ?= 1
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include formal/top/formal.mk
 
 # ============================================================================

@@ -1,0 +1,63 @@
+# ============================================================================
+# config.mk : layout settings of one unit, ASAP7
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Unit
+# ----------------------------------------------------------------------------
+# PNR_UNIT names the unit (ingress, canceller, ...). Paths are taken from the
+# place of this file, so the flow may run from any folder.
+$(if $(PNR_UNIT),,$(error PNR_UNIT must name the unit to lay out))
+PNR_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
+PNR_BUILD_DIR ?= $(PNR_ROOT)/build/pnr
+PNR_UNIT_DIR  := $(PNR_BUILD_DIR)/$(PNR_UNIT)
+
+export DESIGN_NAME         = cwk_vce_$(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export PLATFORM            = asap7
+export WORK_HOME           = $(PNR_UNIT_DIR)/flow
+
+export SYNTH_NETLIST_FILES = $(PNR_UNIT_DIR)/syn/$(DESIGN_NAME).v
+export SDC_FILE            = $(PNR_ROOT)/syn/pnr/cwk_vce_pnr.sdc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# WC is SS at 0.63 V and 100 C, BC is FF at 0.77 V and 25 C. The platform's
+# own CORNER is BC, which the flow takes wherever it reads one corner only, so
+# WC is set in its place.
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+# The monitor and the register unit have far more ports than their logic
+# needs for its own area (5,666 and 3,770 pins), so they get a lower
+# utilization and pins are placed on every track to fit them on the edge.
+PNR_UTILIZATION           = 40
+PNR_UTILIZATION_monitor   = 15
+PNR_UTILIZATION_regs      = 30
+
+export CORE_UTILIZATION    = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired to 10 ps above zero because repair sees estimated wires,
+# while the final check runs on the extracted ones.
+export SETUP_SLACK_MARGIN  = 0
+export HOLD_SLACK_MARGIN   = 10
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+# At the reduced size every internal array holds 4,096 bits or fewer and is
+# built from flops, so no register file macro is placed and no macro LEF or
+# Liberty file is listed. The coefficient and tap RAMs are ports.
