@@ -15,7 +15,10 @@ requirements and the plan, and again later by a second reading of the plan.
 Each finding below gives the failing case, its severity, the fix taken into the
 specification, and the test or run that covers it. A test named as planned has
 not yet been written. Case S7 was found by the reference model while the
-robustness target was measured.
+robustness target was measured. Case J1 was found by the top-level join
+acceptance test. Cases L1 to L7 come from the review of the leave fold
+(interface Section 8.8), which was added after the other line's residual was
+found to rise 15.35 dB after a disorderly leave.
 
 .. table:: Review findings
 
@@ -26,13 +29,13 @@ robustness target was measured.
                      drifts while masked                                           and only pairs of effective lines move                        after 32 masked sync symbols, all pairs back at -45 dB after
                                                                                                                                                  16 updates
    R2     Serious    A joining line that collapses hangs the batch, and a rejoin   A leaving joiner goes to IDLE, leaves the batch and has its   Updater and line controller unit tests of batches and
-                     applies partial sums                                          row and column cleared in the next pass                       clears; model self-test. No top-level join test yet
+                     applies partial sums                                          row and column cleared in the next pass                       clears; top-level test join_collapse
    R3     Serious    Column estimates are taken from errors clipped at the         Rows are stored with the joining clip during a batch and      Error former unit test of the batch clip, updater unit test
                      tracking level                                                clipped again to the tracking level for tracked entries       of the second clip; join accuracy in the model self-test
-   R4     Serious    The join is written with the wrong sign and the steps ignore  Join writes the negated sum shifted by PILOT_SHIFT and s,     Updater unit test at every group scale. Join accuracy at
-                     the group scale                                               the step is a signed shift by exponent, power and s           scales 4 and 7 in the model self-test only
-   R5     Serious    In-service tracking absorbs the joiners' pilots               Active-pair steps take BATCH_SHIFT while a batch runs         Updater unit test with the batch flag. In-service residual
-                                                                                                                                                 during a join in the model self-test only
+   R4     Serious    The join is written with the wrong sign and the steps ignore  Join writes the negated sum shifted by PILOT_SHIFT and s,     Updater unit test at every group scale. Top-level test
+                     the group scale                                               the step is a signed shift by exponent, power and s           join_accept_scales at scales 4 and 7
+   R5     Serious    In-service tracking absorbs the joiners' pilots               Active-pair steps take BATCH_SHIFT while a batch runs         Updater unit test with the batch flag. Top-level test
+                                                                                                                                                 join_beside: in-service rise 0.24 dB
    R6     Serious    Lanes that wait for a whole tone miss the latency limit       Input-group-major lanes, each beat applied as it arrives      Top-level test latency, back to back and at full-load pacing
    R7     Serious    Updater, host and commits starve when the lanes never pause   One free RAM slot after every tone, and a pending commit      Top-level test b2b_pass_host, coefficient store formal proof
                                                                                    holds back its tone's first beat                              of the held beat's release
@@ -40,17 +43,17 @@ robustness target was measured.
                                                                                    PSLVERR                                                       coefficient
    R9     Minor      A commit can wait on egress                                   Egress backpressure stops admission at the ingress, so the    Top-level test pass_backpressure
                                                                                    lanes never wait and a pass is not held by egress
-   R10    Minor      A join never sets the joining line's FEQ taps                 JOIN is refused while the FEQ is disabled                     Line controller unit test
+   R10    Minor      A join never sets the joining line's FEQ taps                 JOIN is refused while the FEQ is disabled                     Line controller unit test, top-level test join_feq_off
    R11    Minor      A saturated FEQ output spreads error to other lines           z carries one guard bit, only the output saturates            Top-level test full_scale_gain2
    R12    Minor      Raising the tone count uses coefficients never written        The added tones are zeroed before the new count applies       Top-level test tone_raise, coefficient store unit test
-   R13    Minor      A joiner silent on data symbols is taken as collapsed         Joining lines are judged on sync symbols only                 Monitor cases in the error former and monitor unit test
+   R13    Minor      A joiner silent on data symbols is taken as collapsed         Joining lines are judged on sync symbols only                 Monitor unit test, top-level test join_silent
    R14    Minor      A collapse on the last tones misses the next symbol's mask    The next symbol waits until the collapse counts are final     Monitor unit test of a crossing on the last tone, top-level
-                                                                                                                                                 test robust
+                                                                                                                                                 tests robust and collapse_last_tone
    R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.98 symbols
    S1     Serious    A line that drops out of a join batch blocks the batch or     A row not in the completing symbol's sets is left out of the  Updater unit test of the completing pass; model self-test.
-                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               No top-level join test yet
+                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               Top-level test join_collapse
    S2     Serious    REJOIN after an aborted join applies partial sums to the in-  REJOIN is refused while a line's clear is pending, and a      Line controller unit test of the refusal, updater unit test
-                     service lines                                                 pending clear starts a pass without an accepted sync          of clear-only passes; model self-test
+                     service lines                                                 pending clear starts a pass without an accepted sync          of clear-only passes; top-level test join_collapse
    S3     Serious    An impulse on the first sync symbol after a restart seeds     After a restart the average is seeded with the lowest of the  Monitor unit test of an impulse on the first symbol after a
                      the gate's average and holds the gate open                    first three energies, and no row is accepted before           restart
    S4     Serious    A tone cut short while its commit is pending never leaves     A tone also leaves flight when the canceller abandons it on   Canceller unit test of abort markers, top-level test
@@ -62,6 +65,23 @@ robustness target was measured.
    S7     Minor      A linear gate average is lifted about 11 dB by one impulse    The gate keeps its average in the log2 domain                 Monitor unit test of the falling floor, top-level test
                      accepted while the floor still falls, after which 20 dB                                                                     robust
                      impulses pass
+   J1     Serious    A join batch never completes when the impulse gate refuses    A batch completes at its 48th pass at the latest, and the     Top-level test join_strong (seed 1), updater unit test of
+                     an in-service row on every odd Walsh index, and JOIN and      joining entries of incomplete rows are zeroed                 the pass bound
+                     REJOIN stay refused
+   L1     Serious    The line and set of a fold depend on the cycle in which the   A fold starts only at a fold boundary, at symbol offsets in   Model self-test of fold boundaries, line controller unit
+                     previous pass ended, which the reference model cannot see     the sync period that are nonzero multiples of 8               test; top-level test robust
+   L2     Serious    A fold started at a sync boundary, or one that runs into the  Fold boundaries lie 8 or more symbols from every sync         Model self-test of fold boundaries at sync periods 16 and
+                     next sync symbol, makes that sync symbol overrun              symbol                                                        256
+   L3     Minor      The leave changes each remaining line's direct gain by the    None in the fold, which writes no tap. FEQ tracking removes   None
+                     product of its entries with the leaving line                  the error, and the specification states it
+   L4     Minor      A FROZEN line left out of the fold rejoins 14 dB worse than   FROZEN lines are folded with the ACTIVE ones                  Model self-test of a FROZEN line inside the fold set;
+                     the lines that were folded                                                                                                  updater unit test
+   L5     Minor      JOIN or REJOIN of a line waiting for its fold cancels the     JOIN and REJOIN of a line in the fold set or being folded     Model self-test; line controller unit test of the refusal
+                     fold, and the in-service lines stay about 14 dB worse         are refused with CMD_ERROR
+   L6     Minor      REJOIN after a fold leaves second-order errors on every line  None. Tracking removes them, and the specification states     None
+                     of about -40 dB                                               it. An unfold pass was judged not worth its control logic
+   L7     Minor      A fold with fewer than two other lines changes nothing but    Such a fold runs no pass and the line leaves the fold set     Model self-test of a fold with one other line
+                     still runs a pass
    =====  =========  ============================================================  ============================================================  ============================================================
 
 2 Rules from the Second Review

@@ -333,7 +333,8 @@ is not a command and raises no event.
    ======  =======  =========================  ======================================
 
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
-batch runs. Join batches and row clears are specified in Section 7.4 and the
+batch runs, and for a line that waits for its fold or is being folded (Section
+8.8). Join batches and row clears are specified in Section 7.4 and the
 joining estimator in Section 8.7. A JOINING line that receives LEAVE goes to
 IDLE instead (Section 7.4).
 
@@ -348,6 +349,10 @@ takes effect before that boundary forms its effective set. A finding for a line
 that is not ACTIVE changes nothing. An operation pending for the line still
 acts at the boundary, so a pending LEAVE leaves it FROZEN and a pending MASK
 sets its mask bit.
+
+A line that goes from ACTIVE to FROZEN, by LEAVE or by leaving in disorder,
+enters the fold set, and a fold pass later corrects the entries between the
+remaining lines (Section 8.8).
 
 7.4 Join Batches and Row Clears
 -------------------------------
@@ -370,18 +375,20 @@ CLIP_JOIN (Section 8.2) and BATCH_SHIFT (Section 8.4) for the symbol.
 
 A JOINING line that receives LEAVE, or that the monitor finds collapsed, goes
 to IDLE and leaves the batch. A collapse of a JOINING line raises no
-LEAVE_DISORDER. Its row and column are then cleared: the line enters the
-clear set, and the next update pass writes zero to every entry (i, j) whose i
-or j is in the clear set. The pass takes the clear set as it is at the end of
-the sync symbol, which includes a collapse found on the symbol's last tones
-and excludes the operations of the next boundary, and those lines leave the
-clear set when the pass ends. A sync symbol that ends while the clear set is
-not empty starts a pass even when it has no accepted row or is malformed, and
-such a pass moves nothing else. The pass of a malformed symbol covers the tone
-count latched at its boundary and never completes a batch. An overrun sync
-symbol starts no pass. REJOIN and JOIN of a line in the clear set are refused
-with CMD_ERROR until its clearing pass ends. Membership of the clear set does
-not show in LINE_PENDING.
+LEAVE_DISORDER. Its row and column are then cleared: the line enters the clear
+set, and the next update pass writes zero to every entry (i, j) whose i or j is
+in the clear set. The pass takes the clear set as it is at the end of the sync
+symbol, which includes a collapse found on the symbol's last tones and excludes
+the operations of the next boundary, and those lines leave the clear set when
+the pass ends. A sync symbol that ends while the clear set is not empty starts
+a pass even when it has no accepted row or is malformed, and such a pass moves
+nothing else. The pass of a malformed symbol covers the tone count latched at
+its boundary and never completes a batch. An overrun sync symbol starts no
+pass. REJOIN and JOIN of a line in the clear set are refused with CMD_ERROR
+until its clearing pass ends. The later passes of the batch still write the
+line's column in the joiners' rows (Section 8.7), so a line that left a batch
+returns by JOIN, and REJOIN would bring it back with a partial estimate.
+Membership of the clear set does not show in LINE_PENDING.
 
 Without the joining estimator (CWK_VCE_JOIN_EN = 0), no line is ever
 JOINING. JOIN puts its lines in the clear set at the boundary and leaves their
@@ -623,11 +630,17 @@ are written back unchanged. After the pass the records of the contributing
 rows take bit k.
 
 The pass completes the batch when, after its record update, every row in the
-sync symbol's effective and joining sets has a complete record. In that pass,
-the joining entries of every other row whose record is neither empty nor
-complete are written as zero, so a line that left the batch returns with no
-partial sums. Entries between two effective lines take the tracking step of
-Section 8.4 with BATCH_SHIFT while a batch runs.
+sync symbol's effective and joining sets has a complete record, or when it is
+the 48th pass of the batch that can update the records (three Walsh periods).
+These are the passes of well-formed sync symbols that end with some line
+JOINING, including a pass that only clears, counted from the batch start. The
+second case bounds a batch whose row the impulse gate keeps refusing on some
+Walsh indices, for example when the joiners' pilots make an in-service line's
+error energy alternate by more than the margin. In a completing pass, the
+joining entries of every row whose record is not complete are written as zero
+when the row is in the sync symbol's effective or joining set or its record is
+not empty, so no row keeps partial sums. Entries between two effective lines
+take the tracking step of Section 8.4 with BATCH_SHIFT while a batch runs.
 
 The records and the completion follow the order of sync symbols and batch
 starts. A pass updates the records, and can complete a batch, only when some
@@ -638,6 +651,60 @@ A malformed symbol's pass changes no record.
 An entry whose i or j is in the pass's clear set is written as zero, which
 takes precedence over every other update. Slots whose output or input line is
 at or above NUM_LINES are written as read.
+
+8.8 Leave Fold
+--------------
+
+The canceller of a full set of lines also removes the second-order crosstalk
+that reaches line i through the receiver of line L, by the product of the
+entries (i, L) and (L, j). When L leaves the effective set these paths are no
+longer cancelled, and the remaining lines would need many tracking updates to
+absorb them. A fold pass therefore applies the rank-one downdate of the
+coefficient matrix that removes L exactly to second order.
+
+A line enters the fold set when it goes from ACTIVE to FROZEN (Section 7.3) and
+leaves it when its fold starts. Reset empties it. JOIN and REJOIN of a line in
+the fold set, or of the line of a running fold pass, are refused with
+CMD_ERROR.
+
+A fold starts at a fold boundary, which is the boundary of a symbol whose index
+modulo the sync period in force is a nonzero multiple of 8. These are 8 or more
+symbols after a sync symbol and 8 or more before the next, so a fold pass never
+meets the verdict of a sync symbol, and at the default sync period it ends
+before the next one. At a fold boundary, after its operations have acted, a
+fold starts when the fold set is not empty and no pass runs. It folds the
+lowest line L of the fold set and latches the set A of the other lines that are
+ACTIVE or FROZEN, masked or not. When A holds fewer than two lines, L leaves
+the fold set, no pass runs, and the next line of the fold set waits for a later
+fold boundary. Otherwise a fold pass covers the tone count applied at that
+boundary. For tone t in group scale s, every entry (i, j) with i != j and both
+i and j in A is written as
+
+.. code-block:: text
+
+   P    = C_iL x C_Lj                     exact complex product of 16-bit parts
+   C   <- sat(C - round(P, 15 + s), 16)   per part
+
+where C_iL and C_Lj are the entries of tone t as the pass reads them, and
+round is the convergent rounding of Section 4.1. Every other entry is written
+back unchanged, including the row and column of L, which stay frozen for a
+later REJOIN. FROZEN lines are folded too, so that a line that rejoins later
+finds entries that match the lines left.
+
+A fold pass reads no error word, writes no tap word, and changes no Walsh
+record, clear set, batch or gate average. It is an update pass for the epoch
+counter, PASS_COUNT, STATUS bit 1, the EPOCH event, sync overruns (Section
+8.2), atomic commit (Section 8.5), host access (Section 9.6) and tone count
+changes (Section 11). The pass reads the group scales tone by tone, so software
+must not write TONE_SCALE while a pass runs. A fold pass reads each tone twice,
+so at full load it lasts about 12 symbols, and with a sync period of 16 it
+overlaps the next sync symbol, which then overruns.
+
+The fold corrects the crosstalk between the lines in A, but the direct gain of
+line j in A still changes by the product of its entries (j, L) and (L, j),
+because the fold writes no tap. FEQ tracking removes this error. REJOIN does
+not reverse a fold, so a line that rejoins starts with second-order errors that
+tracking removes. LINE_FOLD (Section 9.2) shows the fold set.
 
 9 Registers
 ===========
@@ -678,7 +745,7 @@ read-only, WO write-only and W1C write-one-to-clear.
    0x008    CTRL              RW      0x0000_0000     Bit 0 FEQ_EN
    0x00C    COUNTER_CLEAR     WO      0               Bit 0 clears the block counters
    0x010    TONE_COUNT        RW      MAX_TONES       [11:0] tone count N requested
-   0x014    STATUS            RO      0               Bit 0 zero fill, 1 pass, 2 host busy, 3 join batch
+   0x014    STATUS            RO      0               Bit 0 zero fill, 1 pass, 2 host busy, 3 batch flag of the symbol
    0x018    TONE_COUNT_CUR    RO      MAX_TONES       [11:0] tone count applied at the next boundary
    0x01C    SYNC_PERIOD       RW      8               [3:0] SYNC_LOG2, 4 to 12
    0x020    PILOT_SHIFT       RW      12              [3:0] PILOT_SHIFT, 0 to 14
@@ -688,6 +755,7 @@ read-only, WO write-only and W1C write-one-to-clear.
    0x030    LINE_MASK         RO      0               Mask bit per line
    0x034    LINE_EFFECTIVE    RO      0               Effective set of the current symbol
    0x038    LINE_PENDING      RO      0               Lines with an operation pending
+   0x03C    LINE_FOLD         RO      0               [15:0] fold set (Section 8.8)
    0x040    EVENT_STATUS      W1C     0               Event bits (Section 9.4)
    0x044    EVENT_ENABLE      RW      0               Event enables, same bits
    0x060    HOST_ADDR         RW      0               [16:0] word address, bit 31 RAM (1 tap)
@@ -841,6 +909,8 @@ word or resource is given in the table below.
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
    Sync symbol starts while a pass runs                           SYNC_OVERRUN, errors not stored, no pass
+   Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
+   Collapse of a line in the cycle of a fold boundary             The line is not yet in the fold set
    =============================================================  =================================================
 
 11 Tone Count
