@@ -35,6 +35,10 @@ module cwk_vce_upd_join
   localparam int WALSH_LEN = 16;
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
 
+  // three Walsh periods of record-updating passes
+  localparam int PASS_LIMIT = 48;
+  localparam int PASS_CNT_W = $clog2(PASS_LIMIT + 1);
+
   typedef logic [WALSH_LEN-1:0] record_t;
 
   // ==========================================================================
@@ -48,7 +52,6 @@ module cwk_vce_upd_join
   line_set_t                 contrib;
   line_set_t                 full_after;
   line_set_t                 empty_now;
-  line_set_t                 full_now;
 
   assign walsh_bit = record_t'(1) << ctl_join_walsh;
   assign member    = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
@@ -59,7 +62,6 @@ module cwk_vce_upd_join
       record_after[row] = record_q[row] | (contrib[row] ? walsh_bit : '0);
       full_after[row]   = &record_after[row];
       empty_now[row]    = record_q[row] == '0;
-      full_now[row]     = &record_q[row];
     end
   end
 
@@ -78,15 +80,41 @@ module cwk_vce_upd_join
   end
 
   // ==========================================================================
+  // Batch pass count
+  // ==========================================================================
+  // Only the passes that can update the records are counted. A batch start
+  // clears the count with the records, also in the cycle of a setup, and the
+  // count holds at the limit so that only the 48th such pass completes.
+  logic [PASS_CNT_W-1:0] pass_count_q;
+  logic                  counted;
+  logic                  last_pass;
+
+  assign counted   = ctl_join_live && !ctl_join_malformed;
+  assign last_pass = pass_count_q == PASS_CNT_W'(PASS_LIMIT - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_count_q <= '0;
+    end else if (lc_upd_batch_start) begin
+      pass_count_q <= '0;
+    end else if (ctl_join_setup && counted && pass_count_q != PASS_CNT_W'(PASS_LIMIT)) begin
+      pass_count_q <= pass_count_q + PASS_CNT_W'(1);
+    end
+  end
+
+  // ==========================================================================
   // Pass flags
   // ==========================================================================
   // Row flags are registered in the setup cycle, the batch completion and the
-  // rows to zero one cycle later, well before the first word arrives.
+  // rows to zero one cycle later, well before the first word arrives. A
+  // completing pass zeroes every row left with a partial record, including a
+  // member row that the gate kept refusing until the pass limit.
   line_set_t contrib_q;
   line_set_t final_q;
   line_set_t empty_q;
   line_set_t member_done_q;
   line_set_t partial_q;
+  logic      limit_q;
   logic      settle_q;
   logic      complete_q;
   line_set_t zero_q;
@@ -99,12 +127,14 @@ module cwk_vce_upd_join
       empty_q       <= '0;
       member_done_q <= '0;
       partial_q     <= '0;
+      limit_q       <= 1'b0;
     end else if (ctl_join_setup) begin
       contrib_q     <= contrib;
       final_q       <= contrib & full_after;
       empty_q       <= empty_now;
       member_done_q <= ~member | full_after;
-      partial_q     <= ~member & ~empty_now & ~full_now & LINE_MASK;
+      partial_q     <= ~full_after & (member | ~empty_now) & LINE_MASK;
+      limit_q       <= counted && last_pass;
     end
   end
 
@@ -120,8 +150,8 @@ module cwk_vce_upd_join
         complete_q <= 1'b0;
         zero_q     <= '0;
       end else if (settle_q) begin
-        complete_q <= ctl_join_live && !ctl_join_malformed && (&member_done_q);
-        zero_q     <= (ctl_join_live && !ctl_join_malformed && (&member_done_q)) ? partial_q : '0;
+        complete_q <= counted && ((&member_done_q) || limit_q);
+        zero_q     <= (counted && ((&member_done_q) || limit_q)) ? partial_q : '0;
       end
     end
   end

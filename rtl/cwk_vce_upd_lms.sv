@@ -260,9 +260,10 @@ module cwk_vce_upd_lms
       end
     end
 
-    // A clear wins over every other change. An entry of a joining line takes
-    // the estimator's step when its row contributes, and is zeroed when the
-    // batch completes with its row partly summed. Slots of lines outside the
+    // A clear wins over every other change. An entry of a joining line is
+    // zeroed when the batch completes with its row partly summed, even if the
+    // row contributes in that pass, and otherwise takes the estimator's step
+    // when its row contributes. Slots of lines outside the
     // build leave as read.
     assign pair_built = BUILT_LINES[out_line] && BUILT_LINES[in_line];
     assign join_hit   = ctl_lms_joining[out_line] || ctl_lms_joining[in_line];
@@ -275,10 +276,10 @@ module cwk_vce_upd_lms
         op = UPD_ZERO;
       end else if (ctl_lms_row_en[out_line] && ctl_lms_col_en[in_line]) begin
         op = UPD_TRACK;
-      end else if (join_hit && ctl_lms_join_contrib[out_line]) begin
-        op = ctl_lms_join_final[out_line] ? UPD_FINAL : UPD_ACCUM;
       end else if (join_hit && ctl_lms_join_zero[out_line]) begin
         op = UPD_ZERO;
+      end else if (join_hit && ctl_lms_join_contrib[out_line]) begin
+        op = ctl_lms_join_final[out_line] ? UPD_FINAL : UPD_ACCUM;
       end
     end
 

@@ -11,6 +11,7 @@ module cwk_vce_upd_seq
   // pass control
   input logic                  ctl_seq_start,
   input logic                  ctl_seq_run,
+  input logic                  ctl_seq_fold,
   input logic [TONE_CNT_W-1:0] ctl_seq_tone_count,
   input logic [TONE_CNT_W-1:0] cmt_seq_granted,
 
@@ -44,8 +45,12 @@ module cwk_vce_upd_seq
   //
   // A tone's tap reads run in two phases: its error words, then with FEQ
   // tracking its tap words.
+  //
+  // A fold pass reads no tap word and sweeps each tone's coefficient words
+  // twice, first to capture row and column L, then to compute.
   logic [  TONE_CNT_W-1:0] coef_tone_q;
   logic [LANE_CYCLE_W-1:0] coef_word_q;
+  logic                    coef_sweep_q;
   logic [  TONE_CNT_W-1:0] tap_tone_q;
   logic [     GROUP_W-1:0] tap_group_q;
   logic                    tap_phase_q;
@@ -57,6 +62,7 @@ module cwk_vce_upd_seq
   logic                    tap_fire;
   logic [  TONE_CNT_W-1:0] coef_tone_d;
   logic [LANE_CYCLE_W-1:0] coef_word_d;
+  logic                    coef_sweep_d;
   logic [  TONE_CNT_W-1:0] tap_tone_d;
   logic [     GROUP_W-1:0] tap_group_d;
   logic                    tap_phase_d;
@@ -67,12 +73,17 @@ module cwk_vce_upd_seq
   assign tap_fire  = tap_req_q && store_upd_tap_rd_gnt;
 
   always_comb begin
-    coef_tone_d = coef_tone_q;
-    coef_word_d = coef_word_q;
+    coef_tone_d  = coef_tone_q;
+    coef_word_d  = coef_word_q;
+    coef_sweep_d = coef_sweep_q;
     if (coef_fire) begin
-      if (coef_word_q == LAST_WORD) begin
-        coef_word_d = '0;
-        coef_tone_d = coef_tone_q + TONE_CNT_W'(1);
+      if (coef_word_q == LAST_WORD && ctl_seq_fold && !coef_sweep_q) begin
+        coef_word_d  = '0;
+        coef_sweep_d = 1'b1;
+      end else if (coef_word_q == LAST_WORD) begin
+        coef_word_d  = '0;
+        coef_sweep_d = 1'b0;
+        coef_tone_d  = coef_tone_q + TONE_CNT_W'(1);
       end else begin
         coef_word_d = coef_word_q + LANE_CYCLE_W'(1);
       end
@@ -107,12 +118,12 @@ module cwk_vce_upd_seq
   // was granted, so that burst reads the buffer slot ahead of the new results.
   assign coef_req_d = ctl_seq_run
                    && (coef_tone_d < ctl_seq_tone_count)
-                   && (tap_tone_q > coef_tone_d)
+                   && (ctl_seq_fold || tap_tone_q > coef_tone_d)
                    && (COUNT_EXT_W'(coef_tone_d) < COUNT_EXT_W'(cmt_seq_granted) + COUNT_EXT_W'(2));
 
   // An error read waits until the coefficient reads of the tone two back were
   // all issued, so the last use of the error slot precedes the new data.
-  assign tap_req_d = ctl_seq_run
+  assign tap_req_d = ctl_seq_run && !ctl_seq_fold
                   && (tap_tone_d < ctl_seq_tone_count)
                   && (COUNT_EXT_W'(tap_tone_d) < COUNT_EXT_W'(coef_tone_q) + COUNT_EXT_W'(2));
 
@@ -120,6 +131,7 @@ module cwk_vce_upd_seq
     if (!rst_n) begin
       coef_tone_q  <= '0;
       coef_word_q  <= '0;
+      coef_sweep_q <= 1'b0;
       tap_tone_q   <= '0;
       tap_group_q  <= '0;
       tap_phase_q  <= 1'b0;
@@ -129,6 +141,7 @@ module cwk_vce_upd_seq
     end else if (ctl_seq_start) begin
       coef_tone_q  <= '0;
       coef_word_q  <= '0;
+      coef_sweep_q <= 1'b0;
       tap_tone_q   <= '0;
       tap_group_q  <= '0;
       tap_phase_q  <= 1'b0;
@@ -136,14 +149,15 @@ module cwk_vce_upd_seq
       coef_req_q   <= 1'b0;
       tap_req_q    <= 1'b0;
     end else begin
-      coef_tone_q <= coef_tone_d;
-      coef_word_q <= coef_word_d;
-      tap_tone_q  <= tap_tone_d;
-      tap_group_q <= tap_group_d;
-      tap_phase_q <= tap_phase_d;
-      coef_req_q  <= coef_req_d;
-      tap_req_q   <= tap_req_d;
-      if (coef_fire && coef_word_q == '0) begin
+      coef_tone_q  <= coef_tone_d;
+      coef_word_q  <= coef_word_d;
+      coef_sweep_q <= coef_sweep_d;
+      tap_tone_q   <= tap_tone_d;
+      tap_group_q  <= tap_group_d;
+      tap_phase_q  <= tap_phase_d;
+      coef_req_q   <= coef_req_d;
+      tap_req_q    <= tap_req_d;
+      if (coef_fire && coef_word_q == '0 && !coef_sweep_q) begin
         read_below_q <= coef_tone_q + TONE_CNT_W'(1);
       end
     end

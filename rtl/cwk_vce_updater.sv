@@ -21,6 +21,13 @@ module cwk_vce_updater
   output line_set_t upd_lc_cleared,
   output logic      upd_lc_batch_done,
 
+  // leave fold
+  input  logic                       lc_upd_fold_start,
+  input  logic      [    LINE_W-1:0] lc_upd_fold_line,
+  input  line_set_t                  lc_upd_fold_active,
+  input  logic      [TONE_CNT_W-1:0] lc_upd_fold_tone_count,
+  output logic                       upd_lc_busy,
+
   // coefficient reads
   output logic                   upd_store_coef_rd_req,
   output logic [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
@@ -70,6 +77,11 @@ module cwk_vce_updater
   logic                       capture;
   logic                       capture_q;
   logic                       pass_start;
+  logic                       fold_start;
+  logic                       any_start;
+  logic                       fold_q;
+  logic      [    LINE_W-1:0] fold_line_q;
+  line_set_t                  fold_active_q;
   logic                       pass_end;
   logic                       active_q;
   logic                       setup_q;
@@ -94,8 +106,14 @@ module cwk_vce_updater
   // no input reaches the clears of the pass counters. A verdict that arrives
   // during a pass is ignored here and flagged by the checker. A verdict with
   // lines to clear starts a pass without accepted rows.
-  assign capture    = mon_upd_valid && !active_q && !capture_q;
-  assign pass_start = capture_q && (accepted_q != '0 || clear_q != '0);
+  assign capture     = mon_upd_valid && !active_q && !capture_q;
+  assign pass_start  = capture_q && (accepted_q != '0 || clear_q != '0);
+
+  // The line controller starts a fold pass only while no pass runs or is
+  // about to start, so the two starts never meet.
+  assign fold_start  = lc_upd_fold_start && !active_q && !capture_q;
+  assign any_start   = pass_start || fold_start;
+  assign upd_lc_busy = active_q || pass_start;
 
   function automatic logic [LEAD_W-1:0] lead_position(input logic [POWER_W-1:0] value);
     lead_position = '0;
@@ -116,7 +134,7 @@ module cwk_vce_updater
     end else begin
       capture_q <= capture;
       done_q    <= pass_end;
-      if (pass_start) begin
+      if (any_start) begin
         active_q <= 1'b1;
         setup_q  <= 1'b1;
       end else if (pass_end) begin
@@ -148,6 +166,8 @@ module cwk_vce_updater
         lead_q[line]     <= '0;
         step_exp_q[line] <= '0;
       end
+    end else if (fold_start) begin
+      tone_count_q <= lc_upd_fold_tone_count;
     end else if (capture) begin
       accepted_q    <= mon_upd_verdict.accepted & LINE_MASK;
       effective_q   <= mon_upd_verdict.effective & LINE_MASK;
@@ -166,6 +186,21 @@ module cwk_vce_updater
         lead_q[line]     <= lead_position(mon_upd_verdict.power_est[line*POWER_W+:POWER_W]);
         step_exp_q[line] <= cfg.step_exp[line*STEP_EXP_W+:STEP_EXP_W];
       end
+    end
+  end
+
+  // fold settings, and the kind of the running pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_q        <= 1'b0;
+      fold_line_q   <= '0;
+      fold_active_q <= '0;
+    end else if (fold_start) begin
+      fold_q        <= 1'b1;
+      fold_line_q   <= lc_upd_fold_line;
+      fold_active_q <= lc_upd_fold_active & LINE_MASK;
+    end else if (pass_start) begin
+      fold_q <= 1'b0;
     end
   end
 
@@ -219,7 +254,7 @@ module cwk_vce_updater
       .rst_n              (rst_n),
       .ctl_join_capture   (capture),
       .ctl_join_busy      (capture_q || active_q),
-      .ctl_join_setup     (setup_q),
+      .ctl_join_setup     (setup_q && !fold_q),
       .ctl_join_accepted  (accepted_q),
       .ctl_join_effective (effective_q),
       .ctl_join_joining   (joining_q),
@@ -246,8 +281,8 @@ module cwk_vce_updater
 
   // A clearing pass reports its lines, and a completing pass its batch, with
   // the done pulse.
-  assign upd_lc_cleared    = clear_q;
-  assign upd_lc_batch_done = done_q && join_ctl_batch_done;
+  assign upd_lc_cleared    = fold_q ? '0 : clear_q;
+  assign upd_lc_batch_done = done_q && !fold_q && join_ctl_batch_done;
 
   // ==========================================================================
   // Read issue
@@ -257,8 +292,9 @@ module cwk_vce_updater
   cwk_vce_upd_seq u_seq (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .ctl_seq_start         (pass_start),
+    .ctl_seq_start         (any_start),
     .ctl_seq_run           (run_q),
+    .ctl_seq_fold          (fold_q),
     .ctl_seq_tone_count    (tone_count_q),
     .cmt_seq_granted       (cmt_seq_granted),
     .upd_store_coef_rd_req (upd_store_coef_rd_req),
@@ -305,7 +341,7 @@ module cwk_vce_updater
     .ctl_lms_join_zero      (join_lms_zero),
     .ctl_lms_join_base      (join_base_q),
     .scales                 (scales),
-    .store_upd_coef_rd_valid(store_upd_coef_rd_valid),
+    .store_upd_coef_rd_valid(store_upd_coef_rd_valid && !fold_q),
     .ram_upd_coef           (ram_upd_coef),
     .store_upd_tap_rd_valid (feq_lms_error_valid),
     .ram_upd_tap            (ram_upd_tap),
@@ -320,18 +356,55 @@ module cwk_vce_updater
   );
 
   // ==========================================================================
+  // Leave fold
+  // ==========================================================================
+  logic                          fold_cmt_valid;
+  logic                          fold_cmt_slot;
+  logic       [LANE_CYCLE_W-1:0] fold_cmt_word_index;
+  logic                          fold_cmt_last;
+  coef_word_t                    fold_cmt_word;
+
+  cwk_vce_upd_fold u_fold (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctl_fold_start         (fold_start),
+    .ctl_fold_line          (fold_line_q),
+    .ctl_fold_active        (fold_active_q),
+    .scales                 (scales),
+    .store_upd_coef_rd_valid(store_upd_coef_rd_valid && fold_q),
+    .ram_upd_coef           (ram_upd_coef),
+    .fold_cmt_valid         (fold_cmt_valid),
+    .fold_cmt_slot          (fold_cmt_slot),
+    .fold_cmt_word_index    (fold_cmt_word_index),
+    .fold_cmt_last          (fold_cmt_last),
+    .fold_cmt_word          (fold_cmt_word)
+  );
+
+  // ==========================================================================
   // Commit
   // ==========================================================================
+  logic                          cmt_valid;
+  logic                          cmt_slot;
+  logic       [LANE_CYCLE_W-1:0] cmt_word_index;
+  logic                          cmt_last;
+  coef_word_t                    cmt_word;
+
+  assign cmt_valid      = fold_q ? fold_cmt_valid : lms_cmt_valid;
+  assign cmt_slot       = fold_q ? fold_cmt_slot : lms_cmt_slot;
+  assign cmt_word_index = fold_q ? fold_cmt_word_index : lms_cmt_word_index;
+  assign cmt_last       = fold_q ? fold_cmt_last : lms_cmt_last;
+  assign cmt_word       = fold_q ? fold_cmt_word : lms_cmt_word;
+
   cwk_vce_upd_commit u_commit (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .ctl_cmt_start         (pass_start),
+    .ctl_cmt_start         (any_start),
     .ctl_cmt_tone_count    (tone_count_q),
-    .lms_cmt_valid         (lms_cmt_valid),
-    .lms_cmt_slot          (lms_cmt_slot),
-    .lms_cmt_word_index    (lms_cmt_word_index),
-    .lms_cmt_last          (lms_cmt_last),
-    .lms_cmt_word          (lms_cmt_word),
+    .lms_cmt_valid         (cmt_valid),
+    .lms_cmt_slot          (cmt_slot),
+    .lms_cmt_word_index    (cmt_word_index),
+    .lms_cmt_last          (cmt_last),
+    .lms_cmt_word          (cmt_word),
     .upd_store_commit_req  (upd_store_commit_req),
     .upd_store_commit_tone (upd_store_commit_tone),
     .store_upd_commit_gnt  (store_upd_commit_gnt),
@@ -375,7 +448,7 @@ module cwk_vce_updater
       .lms_feq_error         (lms_feq_error),
       .upd_store_commit_req  (upd_store_commit_req),
       .upd_store_commit_tone (upd_store_commit_tone),
-      .store_upd_commit_gnt  (store_upd_commit_gnt),
+      .store_upd_commit_gnt  (store_upd_commit_gnt && !fold_q),
       .upd_store_tap_wr_en   (upd_store_tap_wr_en),
       .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
       .upd_store_tap_wr_data (upd_store_tap_wr_data)

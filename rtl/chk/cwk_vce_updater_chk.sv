@@ -8,33 +8,42 @@
 module cwk_vce_updater_chk
   import cwk_vce_pkg::*;
 (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       mon_upd_valid,
-  input verdict_t                   mon_upd_verdict,
-  input logic                       upd_store_coef_rd_req,
-  input logic     [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
-  input logic                       store_upd_coef_rd_gnt,
-  input logic                       store_upd_coef_rd_valid,
-  input logic     [     DATA_W-1:0] ram_upd_coef,
-  input logic                       upd_store_tap_rd_req,
-  input logic     [ TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
-  input logic                       store_upd_tap_rd_gnt,
-  input logic                       store_upd_tap_rd_valid,
-  input logic     [     DATA_W-1:0] ram_upd_tap,
-  input logic                       upd_store_commit_req,
-  input logic     [     TONE_W-1:0] upd_store_commit_tone,
-  input logic                       store_upd_commit_gnt,
-  input logic                       upd_store_coef_wr_en,
-  input logic     [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
-  input logic     [     DATA_W-1:0] upd_store_coef_wr_data,
-  input logic                       upd_store_tap_wr_en,
-  input logic     [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
-  input logic     [     DATA_W-1:0] upd_store_tap_wr_data,
-  input logic                       upd_all_pass_active,
-  input logic     [ TONE_CNT_W-1:0] upd_store_read_below,
-  input logic     [ TONE_CNT_W-1:0] upd_store_commit_below,
-  input logic                       upd_store_pass_done
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        mon_upd_valid,
+  input verdict_t                    mon_upd_verdict,
+  input logic                        lc_upd_fold_start,
+  input logic      [     LINE_W-1:0] lc_upd_fold_line,
+  input line_set_t                   lc_upd_fold_active,
+  input logic      [ TONE_CNT_W-1:0] lc_upd_fold_tone_count,
+  input logic                        upd_lc_busy,
+  input logic                        fold_q,
+  input logic                        upd_store_coef_rd_req,
+  input logic      [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
+  input logic                        store_upd_coef_rd_gnt,
+  input logic                        store_upd_coef_rd_valid,
+  input logic      [     DATA_W-1:0] ram_upd_coef,
+  input logic                        upd_store_tap_rd_req,
+  input logic      [ TAP_ADDR_W-1:0] upd_store_tap_rd_addr,
+  input logic                        store_upd_tap_rd_gnt,
+  input logic                        store_upd_tap_rd_valid,
+  input logic      [     DATA_W-1:0] ram_upd_tap,
+  input logic                        upd_store_commit_req,
+  input logic      [     TONE_W-1:0] upd_store_commit_tone,
+  input logic                        store_upd_commit_gnt,
+  input logic                        upd_store_coef_wr_en,
+  input logic      [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
+  input logic      [     DATA_W-1:0] upd_store_coef_wr_data,
+  input logic                        upd_store_tap_wr_en,
+  input logic      [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
+  input logic      [     DATA_W-1:0] upd_store_tap_wr_data,
+  input logic                        upd_all_pass_active,
+  input logic      [ TONE_CNT_W-1:0] upd_store_read_below,
+  input logic      [ TONE_CNT_W-1:0] upd_store_commit_below,
+  input logic                        upd_store_pass_done,
+  input line_set_t                   upd_lc_cleared,
+  input logic                        upd_lc_batch_done,
+  input logic                        lc_upd_batch_start
 );
 
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
@@ -98,11 +107,81 @@ module cwk_vce_updater_chk
     upd_all_pass_active ##1 !upd_all_pass_active |-> upd_store_pass_done)
   else $error("pass ended without its done pulse");
 
+  // --------------------------------------------------------------------------
+  // Fold passes
+  // --------------------------------------------------------------------------
+  a_fold_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> !upd_all_pass_active && !upd_lc_busy && !mon_upd_valid)
+  else $error("fold pass start while a pass runs or a verdict arrives");
+
+  a_fold_start_raises_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |=> upd_all_pass_active && fold_q)
+  else $error("fold pass start did not start a fold pass");
+
+  a_one_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_all_pass_active && fold_q |-> !lc_upd_fold_start && !verdict_start)
+  else $error("second pass started during a fold pass");
+
+  a_fold_line_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> !lc_upd_fold_active[lc_upd_fold_line] &&
+                          lc_upd_fold_tone_count != '0 &&
+                          lc_upd_fold_tone_count <= TONE_CNT_W'(MAX_TONES))
+  else $error("fold pass of an active line or of no tones");
+
+  a_fold_no_tap_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fold_q && upd_all_pass_active |-> !upd_store_tap_wr_en && !upd_store_tap_rd_req)
+  else $error("fold pass touched the tap RAM");
+
+  a_fold_clears_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_pass_done && fold_q |-> upd_lc_cleared == '0 && !upd_lc_batch_done)
+  else $error("fold pass reported cleared lines or a finished batch");
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     !upd_all_pass_active |-> !upd_store_coef_rd_req && !upd_store_tap_rd_req &&
                              !upd_store_commit_req && !upd_store_coef_wr_en)
   else $error("request outside a pass");
+
+  // --------------------------------------------------------------------------
+  // Join batch bound
+  // --------------------------------------------------------------------------
+  // Passes that can update the records are counted here from their verdicts,
+  // apart from the estimator's own count. The count restarts at a batch start
+  // and after a completed batch.
+  if (JOIN_EN) begin : g_batch_bound
+    localparam int BATCH_PASSES = 48;
+    localparam int BATCH_CNT_W = $clog2(BATCH_PASSES + 2);
+
+    logic                   record_pass;
+    logic [BATCH_CNT_W-1:0] batch_passes_q;
+
+    assign record_pass = verdict_start && !upd_all_pass_active && !upd_lc_busy &&
+                         mon_upd_verdict.batch_live && !mon_upd_verdict.malformed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        batch_passes_q <= '0;
+      end else if (lc_upd_batch_start || upd_lc_batch_done) begin
+        batch_passes_q <= '0;
+      end else if (record_pass && batch_passes_q != BATCH_CNT_W'(BATCH_PASSES + 1)) begin
+        batch_passes_q <= batch_passes_q + BATCH_CNT_W'(1);
+      end
+    end
+
+    a_batch_pass_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      batch_passes_q <= BATCH_CNT_W'(BATCH_PASSES))
+    else $error("join batch ran more than 48 record-updating passes");
+  end else begin : g_no_batch_bound
+    logic unused_batch;
+    assign unused_batch = lc_upd_batch_start;
+  end
 
   // --------------------------------------------------------------------------
   // Handshakes
@@ -162,8 +241,11 @@ module cwk_vce_updater_chk
   logic      [COEF_ADDR_W-1:0] burst_addr_q;
   logic      [ TONE_CNT_W-1:0] bursts_ended_q;
   logic                        pass_start;
+  logic                        fold_pass_q;
+  logic      [ WORD_CNT_W-1:0] reads_per_tone;
 
-  assign pass_start = verdict_start && !upd_all_pass_active;
+  assign pass_start     = (verdict_start && !upd_all_pass_active) || lc_upd_fold_start;
+  assign reads_per_tone = fold_pass_q ? WORD_CNT_W'(2 * COEF_WORDS) : WORD_CNT_W'(COEF_WORDS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +260,19 @@ module cwk_vce_updater_chk
       burst_left_q   <= '0;
       burst_addr_q   <= '0;
       bursts_ended_q <= '0;
+      fold_pass_q    <= 1'b0;
+    end else if (pass_start && lc_upd_fold_start) begin
+      moving_rows_q  <= lc_upd_fold_active & LINE_MASK;
+      moving_cols_q  <= lc_upd_fold_active & LINE_MASK;
+      clear_q        <= '0;
+      joining_q      <= '0;
+      tone_count_q   <= lc_upd_fold_tone_count;
+      fold_pass_q    <= 1'b1;
+      coef_reads_q   <= '0;
+      tap_reads_q    <= '0;
+      next_commit_q  <= '0;
+      burst_left_q   <= '0;
+      bursts_ended_q <= '0;
     end else if (pass_start) begin
       moving_rows_q  <= mon_upd_verdict.accepted & mon_upd_verdict.effective &
                         ~mon_upd_verdict.joining & LINE_MASK;
@@ -185,6 +280,7 @@ module cwk_vce_updater_chk
       clear_q <= mon_upd_verdict.clear & LINE_MASK;
       joining_q <= JOIN_EN ? (mon_upd_verdict.joining & LINE_MASK) : '0;
       tone_count_q <= mon_upd_verdict.tone_count;
+      fold_pass_q <= 1'b0;
       coef_reads_q <= '0;
       tap_reads_q <= '0;
       next_commit_q <= '0;
@@ -213,8 +309,43 @@ module cwk_vce_updater_chk
 
   a_coef_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_store_coef_rd_req |-> coef_reads_q < WORD_CNT_W'(tone_count_q) * WORD_CNT_W'(COEF_WORDS))
+    upd_store_coef_rd_req |-> coef_reads_q < WORD_CNT_W'(tone_count_q) * reads_per_tone)
   else $error("coefficient read request after the pass's reads are done");
+
+  // A tracking pass reads each tone's words once, a fold pass twice.
+  logic [COEF_ADDR_W-1:0] coef_read_expected;
+
+  always_comb begin
+    logic [WORD_CNT_W-1:0] tone_read;
+    tone_read = coef_reads_q % reads_per_tone;
+    coef_read_expected = {
+      TONE_W'(coef_reads_q / reads_per_tone), LANE_CYCLE_W'(tone_read % WORD_CNT_W'(COEF_WORDS))
+    };
+  end
+
+  a_coef_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_rd_req |-> upd_store_coef_rd_addr == coef_read_expected)
+  else
+    $error(
+        "coefficient read %h out of order, expected %h", upd_store_coef_rd_addr, coef_read_expected
+    );
+
+  // The store's host tap lock reaches three tones past read_below, so a tap
+  // RAM read may run at most two tones ahead of the coefficient reads.
+  localparam int TAP_READ_AHEAD = 2;
+
+  a_tap_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req |->
+      {1'b0, upd_store_tap_rd_addr[GROUP_W+:TONE_W]} <=
+      upd_store_read_below + TONE_CNT_W'(TAP_READ_AHEAD))
+  else
+    $error(
+        "tap RAM read of tone %0d, more than two tones ahead of read_below %0d",
+        upd_store_tap_rd_addr[GROUP_W+:TONE_W],
+        upd_store_read_below
+    );
 
   a_tap_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,7 +413,8 @@ module cwk_vce_updater_chk
   // Tap writes
   // --------------------------------------------------------------------------
   // With FEQ tracking a commit writes its tone's G tap words, in group order,
-  // on its first coefficient write cycles. Without it no tap word is written.
+  // on its first coefficient write cycles. Without it, and in a fold pass, no
+  // tap word is written.
   logic [TAP_CNT_W-1:0] tap_writes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,7 +443,7 @@ module cwk_vce_updater_chk
     a_tap_writes_per_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
       upd_store_coef_wr_en && burst_left_q == BURST_CNT_W'(1) |->
-        tap_writes_q == TAP_CNT_W'(NUM_BEATS))
+        tap_writes_q == (fold_pass_q ? '0 : TAP_CNT_W'(NUM_BEATS)))
     else $error("commit wrote %0d tap words, expected %0d", tap_writes_q, NUM_BEATS);
   end else begin : g_no_tap_writes
     a_no_tap_write :
@@ -331,8 +463,14 @@ module cwk_vce_updater_chk
     logic [DATA_W-1:0]      data;
   } read_word_t;
 
-  logic       [COEF_ADDR_W-1:0] read_addr_queue[$];
-  read_word_t                   read_word_queue[$];
+  // The capture sweep of a fold pass writes nothing, so its words are
+  // dropped from the queue.
+  read_word_t read_addr_queue[$];
+  read_word_t read_word_queue[$];
+  logic       read_kept;
+
+  assign read_kept = !fold_pass_q || (coef_reads_q % WORD_CNT_W'(2 * COEF_WORDS)) >=
+                                     WORD_CNT_W'(COEF_WORDS);
 
   typedef enum logic [1:0] {
     ENTRY_FROZEN,
@@ -371,13 +509,15 @@ module cwk_vce_updater_chk
       read_word_queue.delete();
     end else begin
       if (coef_fire) begin
-        read_addr_queue.push_back(upd_store_coef_rd_addr);
+        read_addr_queue.push_back({upd_store_coef_rd_addr, DATA_W'(read_kept)});
       end
       if (store_upd_coef_rd_valid) begin
         if (read_addr_queue.size() == 0) begin
           $error("coefficient read data without a read");
+        end else if (read_addr_queue[0].data[0]) begin
+          read_word_queue.push_back({read_addr_queue.pop_front().addr, ram_upd_coef});
         end else begin
-          read_word_queue.push_back({read_addr_queue.pop_front(), ram_upd_coef});
+          void'(read_addr_queue.pop_front());
         end
       end
       if (upd_store_coef_wr_en) begin
@@ -489,6 +629,12 @@ bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
   .rst_n                  (rst_n),
   .mon_upd_valid          (mon_upd_valid),
   .mon_upd_verdict        (mon_upd_verdict),
+  .lc_upd_fold_start      (lc_upd_fold_start),
+  .lc_upd_fold_line       (lc_upd_fold_line),
+  .lc_upd_fold_active     (lc_upd_fold_active),
+  .lc_upd_fold_tone_count (lc_upd_fold_tone_count),
+  .upd_lc_busy            (upd_lc_busy),
+  .fold_q                 (fold_q),
   .upd_store_coef_rd_req  (upd_store_coef_rd_req),
   .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
   .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
@@ -511,5 +657,8 @@ bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
   .upd_all_pass_active    (upd_all_pass_active),
   .upd_store_read_below   (upd_store_read_below),
   .upd_store_commit_below (upd_store_commit_below),
-  .upd_store_pass_done    (upd_store_pass_done)
+  .upd_store_pass_done    (upd_store_pass_done),
+  .upd_lc_cleared         (upd_lc_cleared),
+  .upd_lc_batch_done      (upd_lc_batch_done),
+  .lc_upd_batch_start     (lc_upd_batch_start)
 );

@@ -71,6 +71,11 @@ module tb_updater;
   logic         [ TONE_CNT_W-1:0] upd_store_read_below;
   logic         [ TONE_CNT_W-1:0] upd_store_commit_below;
   logic                           upd_store_pass_done;
+  logic                           lc_upd_fold_start = 1'b0;
+  logic         [     LINE_W-1:0] lc_upd_fold_line = '0;
+  line_set_t                      lc_upd_fold_active = '0;
+  logic         [ TONE_CNT_W-1:0] lc_upd_fold_tone_count = '0;
+  logic                           upd_lc_busy;
 
   logic                           unused_outputs;
   assign unused_outputs = ^{upd_store_commit_tone};
@@ -85,6 +90,11 @@ module tb_updater;
     .lc_upd_batch_start     (lc_upd_batch_start),
     .upd_lc_cleared         (upd_lc_cleared),
     .upd_lc_batch_done      (upd_lc_batch_done),
+    .lc_upd_fold_start      (lc_upd_fold_start),
+    .lc_upd_fold_line       (lc_upd_fold_line),
+    .lc_upd_fold_active     (lc_upd_fold_active),
+    .lc_upd_fold_tone_count (lc_upd_fold_tone_count),
+    .upd_lc_busy            (upd_lc_busy),
     .upd_store_coef_rd_req  (upd_store_coef_rd_req),
     .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
     .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
@@ -421,6 +431,8 @@ module tb_updater;
   line_set_t        ref_empty;
   line_set_t        ref_zero;
   bit               ref_complete;
+  bit               ref_limit;
+  int               ref_batch_passes = 0;
   longint           stat_accum = 0;
   longint           stat_final = 0;
   longint           stat_final_sat = 0;
@@ -431,30 +443,44 @@ module tb_updater;
   longint           stat_zeroed = 0;
   longint           stat_cleared = 0;
   longint           stat_complete = 0;
+  longint           stat_limit = 0;
 
+  // A pass of a well-formed sync symbol that ends with a line joining can
+  // update the records. The 48th such pass from the batch start completes
+  // the batch whatever the records hold.
   function automatic void join_flags();
-    line_set_t member;
-    bit        all_done;
+    line_set_t        member;
+    bit               all_done;
+    bit               counted;
+    logic      [15:0] after    [MAX_LINES];
     member   = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
     all_done = 1'b1;
     for (int row = 0; row < MAX_LINES; row++) begin
-      logic [15:0] after;
       ref_contrib[row] = JOIN_EN && ref_verdict.accepted[row] && member[row] &&
           !rec_model[row][ref_verdict.walsh];
-      after = rec_model[row] | (ref_contrib[row] ? (16'd1 << ref_verdict.walsh) : 16'd0);
-      ref_final[row] = ref_contrib[row] && after == 16'hFFFF;
+      after[row] = rec_model[row] | (ref_contrib[row] ? (16'd1 << ref_verdict.walsh) : 16'd0);
+      ref_final[row] = ref_contrib[row] && after[row] == 16'hFFFF;
       ref_empty[row] = rec_model[row] == 16'd0;
-      if (member[row] && after != 16'hFFFF) begin
+      if (member[row] && after[row] != 16'hFFFF) begin
         all_done = 1'b0;
       end
     end
-    ref_complete = JOIN_EN && ref_verdict.batch_live && !ref_verdict.malformed && all_done;
+    counted = JOIN_EN && ref_verdict.batch_live && !ref_verdict.malformed;
+    if (counted) begin
+      ref_batch_passes++;
+    end
+    ref_limit    = counted && ref_batch_passes == 48;
+    ref_complete = counted && (all_done || ref_limit);
+    // rows left with a partial record, members or not, lose their sums
     for (int row = 0; row < MAX_LINES; row++) begin
-      ref_zero[row] = ref_complete && row < NUM_LINES && !member[row] &&
-          rec_model[row] != 16'd0 && rec_model[row] != 16'hFFFF;
+      ref_zero[row] = ref_complete && row < NUM_LINES && after[row] != 16'hFFFF &&
+          (member[row] || rec_model[row] != 16'd0);
     end
     if (ref_complete) begin
       stat_complete++;
+    end
+    if (ref_complete && !all_done) begin
+      stat_limit++;
     end
     // the pass's indices enter the records when it starts
     if (JOIN_EN && ref_verdict.batch_live) begin
@@ -544,15 +570,15 @@ module tb_updater;
         new_word[32*lane+16+:16] =
             16'(update_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
       end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
+                   ref_zero[out_line]) begin
+        stat_zeroed++;
+        new_word[32*lane+:32] = '0;
+      end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
                    ref_contrib[out_line]) begin
         new_word[32*lane+:16] =
             16'(join_part(coef_re, longint'($signed(error[15:0])), in_line, out_line, scale));
         new_word[32*lane+16+:16] =
             16'(join_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
-      end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
-                   ref_zero[out_line]) begin
-        stat_zeroed++;
-        new_word[32*lane+:32] = '0;
       end
     end
     return new_word;
@@ -620,6 +646,7 @@ module tb_updater;
   // The test sequence opens a pass by changing sb_pass, which clears the
   // counters here.
   logic sb_armed;
+  logic sb_fold;
   int   sb_tones;
   int   sb_pass;
   int   sb_seen;
@@ -629,6 +656,11 @@ module tb_updater;
   int   sb_missed_start;
   int   sb_offered;
   int   sb_tap_writes;
+
+  // A fold pass reads every tone twice
+  function automatic int sb_tone_reads();
+    return sb_fold ? 2 * COEF_WORDS : COEF_WORDS;
+  endfunction
 
   always @(posedge clk) begin
     if (sb_pass != sb_seen) begin
@@ -641,13 +673,13 @@ module tb_updater;
       sb_tap_writes   <= 0;
     end else if (rst_n && sb_armed) begin
       if (upd_store_coef_rd_req && store_upd_coef_rd_gnt) begin
-        if (int'(upd_store_coef_rd_addr) != (sb_reads / COEF_WORDS) * COEF_STRIDE +
-            sb_reads % COEF_WORDS) begin
+        if (int'(upd_store_coef_rd_addr) != (sb_reads / sb_tone_reads()) * COEF_STRIDE +
+            (sb_reads % sb_tone_reads()) % COEF_WORDS) begin
           fail($sformatf("read %0d at %h out of order", sb_reads, upd_store_coef_rd_addr));
         end
         sb_reads <= sb_reads + 1;
       end
-      if (coef_free_q && sb_reads < sb_tones * COEF_WORDS) begin
+      if (coef_free_q && sb_reads < sb_tones * sb_tone_reads()) begin
         sb_offered <= sb_offered + 1;
         if (!upd_store_coef_rd_req) begin
           if (sb_reads == 0) begin
@@ -912,7 +944,8 @@ module tb_updater;
     mon_upd_valid <= 1'b0;
   endtask
 
-  task automatic arm_scoreboard(input int tone_count);
+  task automatic arm_scoreboard(input int tone_count, input bit fold = 1'b0);
+    sb_fold  = fold;
     sb_armed = 1'b1;
     sb_tones = tone_count;
     sb_pass  = sb_pass + 1;
@@ -943,7 +976,7 @@ module tb_updater;
         break;
       end
     end
-    if (sb_tap_writes != (FEQ_TRACK_EN ? tone_count * NUM_BEATS : 0)) begin
+    if (sb_tap_writes != ((FEQ_TRACK_EN && !sb_fold) ? tone_count * NUM_BEATS : 0)) begin
       fail($sformatf("%s: %0d tap writes for %0d tones", label, sb_tap_writes, tone_count));
     end
   endtask
@@ -996,7 +1029,8 @@ module tb_updater;
         lc_upd_batch_start <= 1'b1;
         @(posedge clk);
         lc_upd_batch_start <= 1'b0;
-        stale = 1'b1;
+        stale            = 1'b1;
+        ref_batch_passes = 0;
         for (int row = 0; row < MAX_LINES; row++) begin
           rec_model[row] = '0;
         end
@@ -1215,6 +1249,7 @@ module tb_updater;
     lc_upd_batch_start <= 1'b1;
     @(posedge clk);
     lc_upd_batch_start <= 1'b0;
+    ref_batch_passes = 0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1345,6 +1380,175 @@ module tb_updater;
     end
   endtask
 
+  // A join batch that only the pass limit ends. Row gated is refused on every
+  // odd Walsh index, so its record stops at 16'h5555, and the 48th pass that
+  // can update the records completes the batch with the row's joining entries
+  // zeroed. Variant 1 mixes in passes that cannot update the records: clear-only
+  // passes of malformed sync symbols and tracking passes with no line joining.
+  // With two lines there is no idle line, so those passes clear the gated row,
+  // and only in its first Walsh period, so that it sums again afterwards.
+  // Variant 2 gates a joiner, starts a new batch between passes after 30
+  // counted passes, and another one inside a pass from the 21st pass of the
+  // new batch on.
+  typedef enum int {
+    BOUND_RECORD,
+    BOUND_MALFORMED,
+    BOUND_NO_JOINER
+  } bound_pass_e;
+
+  function automatic int gated_partials(input int tone_count, input int gated,
+                                        input line_set_t joining);
+    int count;
+    count = 0;
+    for (int tone = 0; tone < tone_count; tone++) begin
+      for (int in_line = 0; in_line < NUM_LINES; in_line++) begin
+        if (in_line == gated || !(joining[gated] || joining[in_line])) begin
+          continue;
+        end
+        if (entry_of(tone, gated, in_line) != '0) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic run_bounded(input int variant);
+    int          tone_count;
+    int          counted;
+    int          total;
+    int          batches;
+    int          gated;
+    int          idle;
+    int          clear_line;
+    int          partial;
+    bit          completed;
+    bit          mid_start;
+    bit          restarted;
+    bound_pass_e kind;
+    line_set_t   effective;
+    line_set_t   joining;
+    string       label;
+    tone_count           = (MAX_TONES < 8) ? MAX_TONES : 8;
+    joining              = '0;
+    joining[NUM_LINES-1] = 1'b1;
+    if (NUM_LINES > 4) begin
+      joining[$urandom_range(1, NUM_LINES-2)] = 1'b1;
+    end
+    effective = LINE_MASK & ~joining;
+    gated     = (variant == 2) ? NUM_LINES - 1 : 0;
+    idle      = -1;
+    if (variant == 1 && NUM_LINES > 2) begin
+      idle            = NUM_LINES - 2;
+      joining[idle]   = 1'b0;
+      effective[idle] = 1'b0;
+    end
+    clear_line = (idle >= 0) ? idle : gated;
+
+    // start of the batch
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b1;
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b0;
+    ref_batch_passes = 0;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      rec_model[row] = '0;
+    end
+
+    counted   = 0;
+    total     = 0;
+    batches   = 1;
+    partial   = 0;
+    completed = 1'b0;
+    while (!completed && total < 160) begin
+      kind = BOUND_RECORD;
+      if (variant == 1 && total % 5 == 2) begin
+        kind = (total % 2 == 1 && (idle >= 0 || counted < 8)) ? BOUND_MALFORMED : BOUND_NO_JOINER;
+      end
+      // A short pass can end before the batch start lands, so the start is
+      // tried again on the passes that follow.
+      mid_start = variant == 2 && batches == 2 && counted >= 20;
+
+      set_modes(total);
+      randomize_pass(tone_count);
+      mon_upd_verdict.effective  = effective;
+      mon_upd_verdict.joining    = joining;
+      mon_upd_verdict.clear      = '0;
+      mon_upd_verdict.malformed  = 1'b0;
+      mon_upd_verdict.batch      = 1'b1;
+      mon_upd_verdict.batch_live = 1'b1;
+      mon_upd_verdict.walsh      = 4'(counted % 16);
+      mon_upd_verdict.accepted   = (effective | joining) & LINE_MASK;
+      if (counted % 2 == 1) begin
+        mon_upd_verdict.accepted[gated] = 1'b0;
+      end
+      case (kind)
+        BOUND_MALFORMED: begin
+          mon_upd_verdict.malformed         = 1'b1;
+          mon_upd_verdict.accepted          = '0;
+          mon_upd_verdict.clear[clear_line] = 1'b1;
+          mon_upd_verdict.walsh             = 4'($urandom_range(0, 15));
+        end
+        BOUND_NO_JOINER: begin
+          mon_upd_verdict.joining    = '0;
+          mon_upd_verdict.batch      = 1'b0;
+          mon_upd_verdict.batch_live = 1'b0;
+          mon_upd_verdict.accepted   = effective;
+          mon_upd_verdict.walsh      = 4'($urandom_range(0, 15));
+        end
+        default: ;
+      endcase
+      refresh_errors(tone_count);
+      if (kind == BOUND_RECORD && counted == 47) begin
+        partial = gated_partials(tone_count, gated, joining);
+      end
+
+      label = $sformatf("bounded %0d batch %0d pass %0d (counted %0d)", variant, batches, total,
+                        counted);
+      run_pass(tone_count, label, 1'b0, 1'b0, mid_start);
+      restarted = mid_start && ref_batch_passes == 0;
+      total++;
+      if (kind == BOUND_RECORD) begin
+        counted++;
+      end
+      if (ref_complete && !restarted) begin
+        completed = 1'b1;
+        if (!ref_limit || counted != 48) begin
+          fail($sformatf("%s: batch completed after %0d counted passes", label, counted));
+        end
+      end
+      if (restarted) begin
+        counted = 0;
+        batches++;
+      end
+      if (variant == 2 && batches == 1 && counted == 30) begin
+        @(posedge clk);
+        lc_upd_batch_start <= 1'b1;
+        @(posedge clk);
+        lc_upd_batch_start <= 1'b0;
+        ref_batch_passes = 0;
+        for (int row = 0; row < MAX_LINES; row++) begin
+          rec_model[row] = '0;
+        end
+        counted = 0;
+        batches++;
+      end
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+
+    $display("bounded %0d: %0d passes, %0d batches, completed %0d, gated row %0d record %h",
+             variant, total, batches, completed, gated, rec_model[gated]);
+    if (!completed) begin
+      fail($sformatf("bounded %0d: batch did not complete in %0d passes", variant, total));
+    end
+    if (partial == 0) begin
+      fail($sformatf("bounded %0d: gated row held no partial sum before the last pass", variant));
+    end
+    if (gated_partials(tone_count, gated, joining) != 0) begin
+      fail($sformatf("bounded %0d: gated row %0d kept joining entries", variant, gated));
+    end
+  endtask
+
   // A verdict without accepted rows, or with rows only above the build's
   // lines, starts nothing.
   task automatic check_no_start();
@@ -1374,7 +1578,8 @@ module tb_updater;
     send_verdict();
     repeat (delay) @(posedge clk);
     #0.3 rst_n = 1'b0;
-    sb_armed = 1'b0;
+    sb_armed         = 1'b0;
+    ref_batch_passes = 0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1411,6 +1616,291 @@ module tb_updater;
   endtask
 
   // ==========================================================================
+  // Fold reference, written from the leave fold arithmetic
+  // ==========================================================================
+  // Entry (i, j) of a tone is placed by the coefficient RAM layout. The table
+  // is built once by walking every word and lane.
+  int     place_word           [MAX_LINES][MAX_LINES];
+  int     place_lane           [MAX_LINES][MAX_LINES];
+  longint stat_folded = 0;
+  longint stat_fold_moved = 0;
+  longint stat_fold_tie = 0;
+  longint stat_fold_sat = 0;
+  longint stat_fold_kept = 0;
+  longint stat_fold_passes = 0;
+
+  task automatic build_places();
+    int per_beat;
+    per_beat = 4 * NUM_BEATS - 1;
+    for (int i = 0; i < MAX_LINES; i++) begin
+      for (int j = 0; j < MAX_LINES; j++) begin
+        place_word[i][j] = -1;
+        place_lane[i][j] = -1;
+      end
+    end
+    for (int word = 0; word < COEF_WORDS; word++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        int beat;
+        int lane_cycle;
+        int pair;
+        int out_line;
+        int in_line;
+        beat       = word / per_beat;
+        lane_cycle = word % per_beat;
+        pair       = (lane_cycle < 4 * beat + lane) ? lane_cycle : lane_cycle + 1;
+        out_line   = 4 * (pair / 4) + lane;
+        in_line    = 4 * beat + pair % 4;
+        if (out_line < NUM_LINES && in_line < NUM_LINES) begin
+          place_word[out_line][in_line] = word;
+          place_lane[out_line][in_line] = lane;
+        end
+      end
+    end
+    for (int i = 0; i < NUM_LINES; i++) begin
+      for (int j = 0; j < NUM_LINES; j++) begin
+        if (i != j && place_word[i][j] < 0) begin
+          fail($sformatf("entry (%0d, %0d) has no place in the layout", i, j));
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] entry_of(input int tone, input int out_line, input int in_line);
+    return coef_mem[tone*COEF_STRIDE+place_word[out_line][in_line]][
+        32*place_lane[out_line][in_line]+:32];
+  endfunction
+
+  task automatic set_entry(input int tone, input int out_line, input int in_line,
+                           input logic [31:0] value);
+    coef_mem[tone*COEF_STRIDE+place_word[out_line][in_line]][
+        32*place_lane[out_line][in_line]+:32] = value;
+  endtask
+
+  // sat(C - round(P, 15 + s), 16) for one part
+  function automatic longint fold_part(input longint coef, input longint product, input int shift);
+    longint divisor;
+    longint rest;
+    longint value;
+    divisor = longint'(1) << shift;
+    rest    = product - floor_div_pow2(product, shift) * divisor;
+    if (2 * rest == divisor) begin
+      stat_fold_tie++;
+    end
+    value = coef - round_even(product, shift);
+    if (value > 32767 || value < -32768) begin
+      stat_fold_sat++;
+    end
+    if (value != coef) begin
+      stat_fold_moved++;
+    end
+    return clamp(value, -32768, 32767);
+  endfunction
+
+  task automatic compute_fold_expected(input int tone_count, input int line,
+                                       input line_set_t active);
+    for (int addr = 0; addr < COEF_DEPTH; addr++) begin
+      before_mem[addr] = coef_mem[addr];
+      expect_mem[addr] = coef_mem[addr];
+    end
+    for (int addr = 0; addr < ERR_DEPTH; addr++) begin
+      expect_tap_mem[addr] = tap_mem[addr];
+    end
+    for (int tone = 0; tone < tone_count; tone++) begin
+      int shift;
+      shift = 15 + int'(scales[tone/16]);
+      for (int i = 0; i < NUM_LINES; i++) begin
+        for (int j = 0; j < NUM_LINES; j++) begin
+          logic   [31:0] column;
+          logic   [31:0] row;
+          logic   [31:0] entry;
+          longint        product_re;
+          longint        product_im;
+          int            addr;
+          if (i == j) begin
+            continue;
+          end
+          if (!active[i] || !active[j]) begin
+            stat_fold_kept++;
+            continue;
+          end
+          column = entry_of(tone, i, line);
+          row = entry_of(tone, line, j);
+          entry = entry_of(tone, i, j);
+          product_re = longint'($signed(column[15:0])) * longint'($signed(row[15:0])) -
+              longint'($signed(column[31:16])) * longint'($signed(row[31:16]));
+          product_im = longint'($signed(column[15:0])) * longint'($signed(row[31:16])) +
+              longint'($signed(column[31:16])) * longint'($signed(row[15:0]));
+          addr = tone * COEF_STRIDE + place_word[i][j];
+          stat_folded++;
+          expect_mem[addr][32*place_lane[i][j]+:16] =
+              16'(fold_part(longint'($signed(entry[15:0])), product_re, shift));
+          expect_mem[addr][32*place_lane[i][j]+16+:16] =
+              16'(fold_part(longint'($signed(entry[31:16])), product_im, shift));
+        end
+      end
+    end
+  endtask
+
+  // A fold pass of line L over the lines of set A. The request's fields
+  // change after its cycle, so the pass must have latched them.
+  task automatic run_fold(input int tone_count, input string label, input int line,
+                          input line_set_t active);
+    int unsigned start_cycle;
+    int unsigned length;
+    int unsigned watchdog;
+    bit          done;
+    compute_fold_expected(tone_count, line, active);
+    arm_scoreboard(tone_count, 1'b1);
+    @(posedge clk);
+    lc_upd_fold_start      <= 1'b1;
+    lc_upd_fold_line       <= LINE_W'(line);
+    lc_upd_fold_active     <= active;
+    lc_upd_fold_tone_count <= TONE_CNT_W'(tone_count);
+    @(posedge clk);
+    lc_upd_fold_start      <= 1'b0;
+    lc_upd_fold_line       <= LINE_W'($urandom());
+    lc_upd_fold_active     <= line_set_t'($urandom());
+    lc_upd_fold_tone_count <= TONE_CNT_W'($urandom());
+    start_cycle = cycle;
+    watchdog    = 80 * tone_count * COEF_WORDS + 20_000;
+    done        = 1'b0;
+    stat_fold_passes++;
+    #0.1;
+    if (!upd_all_pass_active || !upd_lc_busy) begin
+      fail($sformatf("%s: fold pass did not start", label));
+    end
+    while (!done) begin
+      @(posedge clk);
+      if (upd_store_pass_done) begin
+        done = 1'b1;
+        if (upd_lc_cleared !== '0 || upd_lc_batch_done !== 1'b0) begin
+          fail($sformatf(
+               "%s: fold pass reported cleared lines %h or a batch %0d",
+               label,
+               upd_lc_cleared,
+               upd_lc_batch_done
+               ));
+        end
+      end else if (cycle - start_cycle > watchdog) begin
+        fail($sformatf("%s: watchdog after %0d cycles", label, watchdog));
+        done = 1'b1;
+      end
+    end
+    length = cycle - start_cycle;
+    @(posedge clk);
+    @(posedge clk);
+    sb_armed = 1'b0;
+    if (upd_all_pass_active || upd_lc_busy) begin
+      fail($sformatf("%s: active after the done pulse", label));
+    end
+    if (upd_store_commit_below != TONE_CNT_W'(tone_count) ||
+        upd_store_read_below != TONE_CNT_W'(tone_count)) begin
+      fail($sformatf(
+           "%s: progress %0d/%0d at the end, expected %0d",
+           label,
+           upd_store_read_below,
+           upd_store_commit_below,
+           tone_count
+           ));
+    end
+    check_memory(tone_count, label);
+    $display("%s: line %0d over %h, %0d tones, %0d cycles (%0d per tone)", label, line,
+             active & LINE_MASK, tone_count, length, length / tone_count);
+  endtask
+
+  function automatic line_set_t random_fold_set(input int line);
+    line_set_t active;
+    active = '0;
+    for (int i = 0; i < NUM_LINES; i++) begin
+      if (i != line && $urandom_range(0, 9) < 7) begin
+        active[i] = 1'b1;
+      end
+    end
+    return active;
+  endfunction
+
+  // Random folds over random coefficients and scales, then directed ones:
+  // rounding ties, full-scale entries that saturate, an empty set A, and a
+  // fold between two tracking passes.
+  task automatic run_folds(input int count);
+    int        tone_count;
+    int        line;
+    line_set_t active;
+    for (int n = 0; n < count; n++) begin
+      tone_count = random_tone_count();
+      line       = $urandom_range(0, NUM_LINES - 1);
+      set_modes(n);
+      for (int group = 0; group < NUM_SCALE_GROUPS; group++) begin
+        scales[group] = scale_t'($urandom_range(0, 7));
+      end
+      for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
+        coef_mem[addr] = random_word(($urandom_range(0, 1) == 1) ? 32767 : 2048);
+      end
+      active = random_fold_set(line);
+      if (n % 4 == 1) begin
+        active = LINE_MASK & ~(line_set_t'(1) << line);
+      end
+      run_fold(tone_count, $sformatf("fold %0d mode %0d", n, n % 4), line, active);
+    end
+
+    // ties: P is an odd multiple of 2^(14+s) in one part and zero in the other
+    tone_count = (MAX_TONES < 32) ? MAX_TONES : 32;
+    line       = $urandom_range(0, NUM_LINES - 1);
+    set_modes(2);
+    for (int group = 0; group < NUM_SCALE_GROUPS; group++) begin
+      scales[group] = scale_t'($urandom_range(0, 7));
+    end
+    for (int tone = 0; tone < tone_count; tone++) begin
+      int scale;
+      scale = int'(scales[tone/16]);
+      for (int i = 0; i < NUM_LINES; i++) begin
+        if (i == line) begin
+          continue;
+        end
+        if ($urandom_range(0, 1) == 1) begin
+          set_entry(tone, i, line, {16'd0, 16'((2 * $urandom_range(0, 7) + 1) << scale)});
+        end else begin
+          set_entry(tone, i, line, {16'((2 * $urandom_range(0, 7) + 1) << scale), 16'd0});
+        end
+        set_entry(tone, line, i, ($urandom_range(0, 1
+                  ) == 1) ? {16'd0, 16'h4000} : {16'h4000, 16'd0});
+        for (int j = 0; j < NUM_LINES; j++) begin
+          if (j != i && j != line) begin
+            set_entry(tone, i, j, {16'($urandom_range(0, 64) - 32), 16'($urandom_range(0, 64) - 32)
+                      });
+          end
+        end
+      end
+    end
+    run_fold(tone_count, "fold ties", line, LINE_MASK & ~(line_set_t'(1) << line));
+
+    // full scale: every part at -2^15 or 2^15 - 1
+    set_modes(3);
+    line = $urandom_range(0, NUM_LINES - 1);
+    for (int addr = 0; addr < tone_count * COEF_STRIDE; addr++) begin
+      for (int part = 0; part < 8; part++) begin
+        coef_mem[addr][16*part+:16] = ($urandom_range(0, 1) == 1) ? 16'h8000 : 16'h7FFF;
+      end
+    end
+    run_fold(tone_count, "fold full scale", line, random_fold_set(line));
+
+    // an empty set moves nothing
+    set_modes(1);
+    run_fold(tone_count, "fold empty set", $urandom_range(0, NUM_LINES - 1), '0);
+
+    // tracking pass, fold, tracking pass
+    set_modes(0);
+    randomize_pass(tone_count);
+    refresh_errors(tone_count);
+    run_pass(tone_count, "pass before a fold", 1'b0, 1'b0);
+    line = $urandom_range(0, NUM_LINES - 1);
+    run_fold(tone_count, "fold between passes", line, random_fold_set(line));
+    randomize_pass(tone_count);
+    refresh_errors(tone_count);
+    run_pass(tone_count, "pass after a fold", 1'b0, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   initial begin
@@ -1423,34 +1913,36 @@ module tb_updater;
     if (!$value$plusargs("passes=%d", passes)) begin
       passes = 24;
     end
-    full_pass       = $test$plusargs("full_pass");
-    rst_n           = 1'b0;
-    cycle           = 0;
-    phase_q         = 0;
-    period_q        = TONE_PERIOD;
-    coef_free_q     = 1'b0;
-    tap_free_q      = 1'b0;
-    coef_v1         = 1'b0;
-    coef_v2         = 1'b0;
-    coef_v3         = 1'b0;
-    tap_v1          = 1'b0;
-    tap_v2          = 1'b0;
-    tap_v3          = 1'b0;
-    wr_v1           = 1'b0;
-    tap_wr_v1       = 1'b0;
-    commit_armed_q  = 1'b0;
-    commit_wait_q   = 0;
-    commit_now_q    = 1'b0;
-    sb_armed        = 1'b0;
-    sb_tones        = 0;
-    sb_pass         = 0;
-    sb_seen         = 0;
-    sb_writes       = 0;
-    sb_reads        = 0;
-    sb_missed       = 0;
-    sb_missed_start = 0;
-    sb_offered      = 0;
-    sb_tap_writes   = 0;
+    full_pass        = $test$plusargs("full_pass");
+    rst_n            = 1'b0;
+    cycle            = 0;
+    phase_q          = 0;
+    period_q         = TONE_PERIOD;
+    coef_free_q      = 1'b0;
+    tap_free_q       = 1'b0;
+    coef_v1          = 1'b0;
+    coef_v2          = 1'b0;
+    coef_v3          = 1'b0;
+    tap_v1           = 1'b0;
+    tap_v2           = 1'b0;
+    tap_v3           = 1'b0;
+    wr_v1            = 1'b0;
+    tap_wr_v1        = 1'b0;
+    commit_armed_q   = 1'b0;
+    commit_wait_q    = 0;
+    commit_now_q     = 1'b0;
+    sb_armed         = 1'b0;
+    sb_fold          = 1'b0;
+    sb_tones         = 0;
+    sb_pass          = 0;
+    sb_seen          = 0;
+    sb_writes        = 0;
+    sb_reads         = 0;
+    sb_missed        = 0;
+    sb_missed_start  = 0;
+    sb_offered       = 0;
+    sb_tap_writes    = 0;
+    ref_batch_passes = 0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1483,6 +1975,13 @@ module tb_updater;
     for (int variant = 0; variant < 4; variant++) begin
       run_batch(variant);
     end
+    build_places();
+    if (JOIN_EN) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        run_bounded(variant);
+      end
+    end
+    run_folds(12);
     check_no_start();
     check_reset_in_pass(200 + $urandom_range(0, 600));
     check_reset_in_pass($urandom_range(0, 8));
@@ -1492,6 +1991,8 @@ module tb_updater;
       randomize_pass(MAX_TONES);
       refresh_errors(MAX_TONES);
       run_pass(MAX_TONES, "full pass, loaded slots", 1'b1, 1'b0);
+      set_modes(0);
+      run_fold(MAX_TONES, "full fold, loaded slots", NUM_LINES - 1, random_fold_set(NUM_LINES - 1));
     end
 
     $display(
@@ -1502,15 +2003,16 @@ module tb_updater;
       fail("the random settings missed a class of update");
     end
     $display(
-        "join sums %0d, estimates %0d (left %0d, right %0d, ties %0d, saturated %0d), wraps %0d, zeroed %0d, cleared %0d, completions %0d",
+        "join sums %0d, estimates %0d (left %0d, right %0d, ties %0d, saturated %0d), wraps %0d, zeroed %0d, cleared %0d, completions %0d (%0d at the pass limit)",
         stat_accum, stat_final, stat_final_left, stat_final_right, stat_final_tie, stat_final_sat,
-        stat_wrap, stat_zeroed, stat_cleared, stat_complete);
+        stat_wrap, stat_zeroed, stat_cleared, stat_complete, stat_limit);
     if (stat_cleared == 0) begin
       fail("no entry was cleared");
     end
     if (JOIN_EN && (stat_accum == 0 || stat_final == 0 || stat_final_left == 0 ||
                     stat_final_right == 0 || stat_final_sat == 0 || stat_wrap == 0 ||
-                    stat_complete == 0 || (NUM_LINES > 2 && stat_zeroed == 0))) begin
+                    stat_complete == 0 || stat_limit < 3 ||
+                    (NUM_LINES > 2 && stat_zeroed == 0))) begin
       fail("the batches missed a class of join update");
     end
     if (FEQ_TRACK_EN) begin
@@ -1520,6 +2022,14 @@ module tb_updater;
           stat_tap_moved == 2 * stat_tap_changed) begin
         fail("the random settings missed a class of tap update");
       end
+    end
+    $display(
+        "fold passes %0d: entries folded %0d, parts moved %0d, kept %0d, ties %0d, saturated %0d",
+        stat_fold_passes, stat_folded, stat_fold_moved, stat_fold_kept, stat_fold_tie,
+        stat_fold_sat);
+    if (stat_fold_kept == 0 || (NUM_LINES > 2 && (stat_fold_moved == 0 || stat_fold_tie == 0 ||
+                                                  stat_fold_sat == 0))) begin
+      fail("the folds missed a class of entry");
     end
     if (errors != 0) begin
       $fatal(1, "updater test FAILED with %0d errors", errors);

@@ -7,6 +7,8 @@ rtl/cwk_vce_upd_join.sv
 rtl/cwk_vce_upd_lms.sv
 rtl/cwk_vce_upd_commit.sv
 rtl/cwk_vce_upd_feq.sv
+rtl/cwk_round_sat.sv
+rtl/cwk_vce_upd_fold.sv
 rtl/cwk_vce_updater.sv
 rtl/chk/cwk_vce_updater_chk.sv
 dv/unit/updater/tb_updater.sv

@@ -36,7 +36,8 @@ UPD_FORMAT_FLAGS := \
 upd_lines = $(word 1,$(subst ., ,$(1)))
 upd_tones = $(word 2,$(subst ., ,$(1)))
 upd_feq   = $(word 3,$(subst ., ,$(1)))
-upd_join  = $(word 4,$(subst ., ,$(1)))
+# a build named by three fields has the joining estimator as FEQ tracking
+upd_join  = $(or $(word 4,$(subst ., ,$(1))),$(word 3,$(subst ., ,$(1))))
 
 .PHONY: upd-lint upd-test upd-format
 
@@ -80,7 +81,7 @@ upd-test: $(foreach b,$(UPD_BUILDS),$(UPD_BUILD)/$(b)/tb_updater)
 	  for s in $(UPD_SEEDS); do \
 	    $(UPD_BUILD)/$$b/tb_updater +seed=$$s $(UPD_PASSES) $$full +verilator+rand+reset+2 \
 	      +verilator+seed+$$s > $(UPD_BUILD)/$$b.s$$s.log 2>&1; \
-	    rc=$$?; grep -h "^updater test\|^full pass\|^taps tracked\|^join sums" $(UPD_BUILD)/$$b.s$$s.log; \
+	    rc=$$?; grep -h "^updater test\|^full pass\|^full fold\|^fold passes\|^taps tracked\|^join sums" $(UPD_BUILD)/$$b.s$$s.log; \
 	    [ $$rc -eq 0 ] && grep -q "updater test PASSED" $(UPD_BUILD)/$$b.s$$s.log || exit 1; \
 	    full=; \
 	  done; \
