@@ -136,6 +136,11 @@ module cwk_vce
   line_set_t             lc_mon_clear;
   logic                  lc_mon_batch_live;
   logic                  lc_upd_batch_start;
+  line_set_t             lc_reg_fold;
+  logic                  lc_upd_fold_start;
+  logic [LINE_W-1:0]     lc_upd_fold_line;
+  line_set_t             lc_upd_fold_active;
+  logic [TONE_CNT_W-1:0] lc_upd_fold_tone_count;
 
   // register unit
   logic                  reg_lc_cmd_valid;
@@ -181,6 +186,7 @@ module cwk_vce
   logic                  upd_store_pass_done;
   line_set_t             upd_lc_cleared;
   logic                  upd_lc_batch_done;
+  logic                  upd_lc_busy;
 
   // ==========================================================================
   // Streaming path
@@ -388,6 +394,11 @@ module cwk_vce
     .lc_upd_batch_start     (lc_upd_batch_start),
     .upd_lc_cleared         (upd_lc_cleared),
     .upd_lc_batch_done      (upd_lc_batch_done),
+    .lc_upd_fold_start      (lc_upd_fold_start),
+    .lc_upd_fold_line       (lc_upd_fold_line),
+    .lc_upd_fold_active     (lc_upd_fold_active),
+    .lc_upd_fold_tone_count (lc_upd_fold_tone_count),
+    .upd_lc_busy            (upd_lc_busy),
     .upd_store_coef_rd_req  (upd_store_coef_rd_req),
     .upd_store_coef_rd_addr (upd_store_coef_rd_addr),
     .store_upd_coef_rd_gnt  (store_upd_coef_rd_gnt),
@@ -417,33 +428,43 @@ module cwk_vce
   // Control
   // ==========================================================================
   cwk_vce_line_ctrl u_line_ctrl (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .cfg_feq_en           (reg_all_cfg.feq_en),
-    .reg_lc_cmd_valid     (reg_lc_cmd_valid),
-    .reg_lc_cmd_op        (reg_lc_cmd_op),
-    .reg_lc_cmd_lines     (reg_lc_cmd_lines),
-    .ing_lc_sym_start     (ing_lc_sym_start),
-    .ing_lc_sym_valid     (ing_lc_sym_valid),
-    .mon_lc_counts_final  (mon_lc_counts_final),
-    .mon_lc_collapse      (mon_lc_collapse),
-    .upd_lc_pass_done     (upd_store_pass_done),
-    .upd_lc_cleared       (upd_lc_cleared),
-    .upd_lc_batch_done    (upd_lc_batch_done),
-    .lc_reg_state         (lc_reg_state),
-    .lc_reg_mask          (lc_reg_mask),
-    .lc_reg_pending       (lc_reg_pending),
-    .lc_all_effective     (lc_all_effective),
-    .lc_all_joining       (lc_all_joining),
-    .lc_all_batch         (lc_all_batch),
-    .lc_reg_scale_lock    (lc_reg_scale_lock),
-    .lc_ing_sym_ready     (lc_ing_sym_ready),
-    .lc_reg_cmd_error     (lc_reg_cmd_error),
-    .lc_reg_leave_disorder(lc_reg_leave_disorder),
-    .lc_mon_clear         (lc_mon_clear),
-    .lc_mon_batch_live    (lc_mon_batch_live),
-    .lc_upd_batch_start   (lc_upd_batch_start),
-    .lc_reg_join_done     (lc_reg_join_done)
+    .clk                   (clk),
+    .rst_n                 (rst_n_sync),
+    .cfg_feq_en            (reg_all_cfg.feq_en),
+    .cfg_sync_log2         (reg_all_cfg.sync_log2),
+    .reg_lc_cmd_valid      (reg_lc_cmd_valid),
+    .reg_lc_cmd_op         (reg_lc_cmd_op),
+    .reg_lc_cmd_lines      (reg_lc_cmd_lines),
+    .ing_lc_sym_start      (ing_lc_sym_start),
+    .ing_lc_sym_valid      (ing_lc_sym_valid),
+    .ing_lc_sym_tone_count (ing_all_sym_tone_count),
+    // the boundary beat's order entry is pushed in the boundary cycle
+    .ing_lc_sym_index      (ing_egr_entry.user.symbol),
+    .mon_lc_counts_final   (mon_lc_counts_final),
+    .mon_lc_collapse       (mon_lc_collapse),
+    .upd_lc_pass_done      (upd_store_pass_done),
+    .upd_lc_cleared        (upd_lc_cleared),
+    .upd_lc_batch_done     (upd_lc_batch_done),
+    .upd_lc_busy           (upd_lc_busy),
+    .lc_reg_state          (lc_reg_state),
+    .lc_reg_mask           (lc_reg_mask),
+    .lc_reg_pending        (lc_reg_pending),
+    .lc_reg_fold           (lc_reg_fold),
+    .lc_all_effective      (lc_all_effective),
+    .lc_all_joining        (lc_all_joining),
+    .lc_all_batch          (lc_all_batch),
+    .lc_reg_scale_lock     (lc_reg_scale_lock),
+    .lc_ing_sym_ready      (lc_ing_sym_ready),
+    .lc_reg_cmd_error      (lc_reg_cmd_error),
+    .lc_reg_leave_disorder (lc_reg_leave_disorder),
+    .lc_mon_clear          (lc_mon_clear),
+    .lc_mon_batch_live     (lc_mon_batch_live),
+    .lc_upd_batch_start    (lc_upd_batch_start),
+    .lc_upd_fold_start     (lc_upd_fold_start),
+    .lc_upd_fold_line      (lc_upd_fold_line),
+    .lc_upd_fold_active    (lc_upd_fold_active),
+    .lc_upd_fold_tone_count(lc_upd_fold_tone_count),
+    .lc_reg_join_done      (lc_reg_join_done)
   );
 
   cwk_vce_regs u_regs (
@@ -468,6 +489,7 @@ module cwk_vce
     .lc_reg_state         (lc_reg_state),
     .lc_reg_mask          (lc_reg_mask),
     .lc_reg_pending       (lc_reg_pending),
+    .lc_reg_fold          (lc_reg_fold),
     .lc_reg_effective     (lc_all_effective),
     .lc_reg_scale_lock    (lc_reg_scale_lock),
     .store_reg_tone_count (store_ing_tone_count),

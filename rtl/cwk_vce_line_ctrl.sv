@@ -8,7 +8,8 @@ module cwk_vce_line_ctrl
   input logic clk,
   input logic rst_n,
 
-  input logic cfg_feq_en,
+  input logic       cfg_feq_en,
+  input logic [3:0] cfg_sync_log2,
 
   // commands from the register unit
   input logic      reg_lc_cmd_valid,
@@ -16,8 +17,10 @@ module cwk_vce_line_ctrl
   input line_set_t reg_lc_cmd_lines,
 
   // symbol boundary
-  input logic      ing_lc_sym_start,
-  input line_set_t ing_lc_sym_valid,
+  input logic                       ing_lc_sym_start,
+  input line_set_t                  ing_lc_sym_valid,
+  input logic      [TONE_CNT_W-1:0] ing_lc_sym_tone_count,
+  input logic      [  SYMBOL_W-1:0] ing_lc_sym_index,
 
   // monitor and updater
   input logic      mon_lc_counts_final,
@@ -25,11 +28,13 @@ module cwk_vce_line_ctrl
   input logic      upd_lc_pass_done,
   input line_set_t upd_lc_cleared,
   input logic      upd_lc_batch_done,
+  input logic      upd_lc_busy,
 
   // line view for the register unit
   output logic      [2*MAX_LINES-1:0] lc_reg_state,
   output line_set_t                   lc_reg_mask,
   output line_set_t                   lc_reg_pending,
+  output line_set_t                   lc_reg_fold,
 
   // per-symbol sets
   output line_set_t lc_all_effective,
@@ -42,6 +47,12 @@ module cwk_vce_line_ctrl
   output line_set_t lc_mon_clear,
   output logic      lc_mon_batch_live,
   output logic      lc_upd_batch_start,
+
+  // leave fold
+  output logic                       lc_upd_fold_start,
+  output logic      [    LINE_W-1:0] lc_upd_fold_line,
+  output line_set_t                  lc_upd_fold_active,
+  output logic      [TONE_CNT_W-1:0] lc_upd_fold_tone_count,
 
   // events
   output logic lc_reg_cmd_error,
@@ -146,11 +157,72 @@ module cwk_vce_line_ctrl
   end
 
   // ==========================================================================
+  // Fold set
+  // ==========================================================================
+  // A line enters the set when it goes from ACTIVE to FROZEN, by LEAVE at a
+  // boundary or by a collapse, and leaves it only when its fold is taken at
+  // a fold boundary. A taken line with fewer than two other lines to fold
+  // over leaves without a pass.
+  line_set_t                fold_q;
+  line_set_t                folding_q;
+  logic                     fold_start_q;
+  line_set_t                fold_stay;
+  line_set_t                fold_entered;
+  line_set_t                fold_lowest;
+  line_set_t                fold_taken;
+  line_set_t                fold_moved;
+  line_set_t                fold_held;
+  line_set_t                fold_others;
+  logic      [SYMBOL_W-1:0] period_mask;
+  logic      [SYMBOL_W-1:0] period_offset;
+  logic                     fold_boundary;
+  logic                     fold_take;
+  logic                     fold_pair;
+  logic                     fold_go;
+  logic      [  LINE_W-1:0] fold_line;
+
+  always_comb begin
+    for (int i = 0; i < MAX_LINES; i++) begin
+      fold_stay[i]    = fold_q[i] || (state_q[i] == LINE_ACTIVE && state_stay[i] == LINE_FROZEN);
+      fold_entered[i] = fold_q[i] || (state_q[i] == LINE_ACTIVE && state_moved[i] == LINE_FROZEN);
+      fold_others[i]  = state_moved[i] == LINE_ACTIVE || state_moved[i] == LINE_FROZEN;
+    end
+    fold_stay    = fold_stay & BUILT_LINES;
+    fold_entered = fold_entered & BUILT_LINES;
+    fold_lowest  = fold_entered & (~fold_entered + line_set_t'(1));
+    fold_others  = fold_others & BUILT_LINES & ~fold_lowest;
+  end
+
+  function automatic logic [LINE_W-1:0] line_index(input line_set_t lines);
+    line_index = '0;
+    for (int i = 0; i < MAX_LINES; i++) begin
+      if (lines[i]) begin
+        line_index = LINE_W'(i);
+      end
+    end
+  endfunction
+
+  // fold boundary: symbol index modulo the sync period a nonzero multiple of 8
+  assign period_mask   = SYMBOL_W'((32'd1 << cfg_sync_log2) - 32'd1);
+  assign period_offset = ing_lc_sym_index & period_mask;
+  assign fold_boundary = period_offset[2:0] == '0 && period_offset != '0;
+
+  assign fold_take     = fold_boundary && fold_entered != '0 && !upd_lc_busy && !fold_start_q;
+  assign fold_pair     = (fold_others & (fold_others - line_set_t'(1))) != '0;
+  assign fold_go       = ing_lc_sym_start && fold_take && fold_pair;
+  assign fold_line     = line_index(fold_lowest);
+
+  // A taken line that starts a pass stays refused through folding_q
+  assign fold_taken    = fold_take ? fold_lowest : '0;
+  assign fold_moved    = fold_entered & ~fold_taken;
+  assign fold_held     = fold_pair ? fold_entered : fold_moved;
+
+  // ==========================================================================
   // Command check
   // ==========================================================================
   // A command is checked against the state that this cycle's boundary and
   // collapses leave, so it always acts at a later boundary. The end of a
-  // clearing pass in this cycle is not yet seen.
+  // clearing or fold pass in this cycle is not yet seen.
   logic      batch_stay;
   logic      batch_moved;
   line_set_t illegal_stay;
@@ -182,9 +254,10 @@ module cwk_vce_line_ctrl
         state_stay[i],
         pending_q[i].state_pending,
         pending_q[i].mask_pending,
-        clear_stay[i] || activate_q[i]
+        clear_stay[i] || activate_q[i] || fold_stay[i] || folding_q[i]
       );
-      illegal_moved[i] = cmd_illegal(reg_lc_cmd_op, state_moved[i], 1'b0, 1'b0, clear_moved[i]);
+      illegal_moved[i] = cmd_illegal(reg_lc_cmd_op, state_moved[i], 1'b0, 1'b0,
+                                     clear_moved[i] || fold_held[i] || folding_q[i]);
     end
   end
 
@@ -365,6 +438,45 @@ module cwk_vce_line_ctrl
   end
 
   // ==========================================================================
+  // Fold pass request
+  // ==========================================================================
+  logic      [    LINE_W-1:0] fold_line_q;
+  line_set_t                  fold_active_q;
+  logic      [TONE_CNT_W-1:0] fold_tones_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_q <= '0;
+    end else if (line_update) begin
+      fold_q <= ing_lc_sym_start ? fold_moved : fold_stay;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      folding_q <= '0;
+    end else if (fold_go || upd_lc_pass_done) begin
+      folding_q <= fold_go ? fold_lowest : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_start_q  <= 1'b0;
+      fold_line_q   <= '0;
+      fold_active_q <= '0;
+      fold_tones_q  <= '0;
+    end else begin
+      fold_start_q <= fold_go;
+      if (fold_go) begin
+        fold_line_q   <= fold_line;
+        fold_active_q <= fold_others;
+        fold_tones_q  <= ing_lc_sym_tone_count;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   always_comb begin
@@ -374,21 +486,26 @@ module cwk_vce_line_ctrl
     end
   end
 
-  assign lc_reg_mask           = mask_q;
-  assign lc_all_effective      = effective_q;
-  assign lc_all_joining        = joining_set_q;
-  assign lc_all_batch          = batch_q;
-  assign lc_reg_scale_lock     = scale_lock_q;
-  assign lc_reg_cmd_error      = cmd_error_q;
-  assign lc_reg_leave_disorder = leave_disorder_q;
-  assign lc_reg_join_done      = join_done_q;
-  assign lc_mon_clear          = clear_q;
-  assign lc_mon_batch_live     = (joining_q & BUILT_LINES) != '0;
-  assign lc_upd_batch_start    = batch_start_q;
+  assign lc_reg_mask            = mask_q;
+  assign lc_all_effective       = effective_q;
+  assign lc_all_joining         = joining_set_q;
+  assign lc_all_batch           = batch_q;
+  assign lc_reg_scale_lock      = scale_lock_q;
+  assign lc_reg_cmd_error       = cmd_error_q;
+  assign lc_reg_leave_disorder  = leave_disorder_q;
+  assign lc_reg_join_done       = join_done_q;
+  assign lc_mon_clear           = clear_q;
+  assign lc_mon_batch_live      = (joining_q & BUILT_LINES) != '0;
+  assign lc_upd_batch_start     = batch_start_q;
+  assign lc_reg_fold            = fold_q;
+  assign lc_upd_fold_start      = fold_start_q;
+  assign lc_upd_fold_line       = fold_line_q;
+  assign lc_upd_fold_active     = fold_active_q;
+  assign lc_upd_fold_tone_count = fold_tones_q;
 
   // A symbol starts only when the previous one's collapse counts are final. A
   // collapse in the cycle of the boundary already counts in its effective set,
   // so no line update is ever left pending here.
-  assign lc_ing_sym_ready      = mon_lc_counts_final;
+  assign lc_ing_sym_ready       = mon_lc_counts_final;
 
 endmodule

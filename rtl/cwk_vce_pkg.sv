@@ -29,6 +29,7 @@ package cwk_vce_pkg;
   // Derived sizes
   // --------------------------------------------------------------------------
   localparam int MAX_LINES        = 16;
+  localparam int LINE_W           = $clog2(MAX_LINES);
   localparam int NUM_LANES        = 4;
   localparam int NUM_BEATS        = (NUM_LINES + NUM_LANES - 1) / NUM_LANES;
   localparam int PAIRS_PER_BEAT   = NUM_LANES * NUM_BEATS - 1;

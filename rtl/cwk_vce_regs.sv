@@ -37,6 +37,7 @@ module cwk_vce_regs
   input logic      [2*MAX_LINES-1:0] lc_reg_state,
   input line_set_t                   lc_reg_mask,
   input line_set_t                   lc_reg_pending,
+  input line_set_t                   lc_reg_fold,
   input line_set_t                   lc_reg_effective,
   input logic                        lc_reg_scale_lock,
 
@@ -90,6 +91,7 @@ module cwk_vce_regs
   localparam logic [11:0] ADDR_LINE_MASK       = 12'h030;
   localparam logic [11:0] ADDR_LINE_EFFECTIVE  = 12'h034;
   localparam logic [11:0] ADDR_LINE_PENDING    = 12'h038;
+  localparam logic [11:0] ADDR_LINE_FOLD       = 12'h03C;
   localparam logic [11:0] ADDR_EVENT_STATUS    = 12'h040;
   localparam logic [11:0] ADDR_EVENT_ENABLE    = 12'h044;
   localparam logic [11:0] ADDR_HOST_ADDR       = 12'h060;
@@ -290,6 +292,7 @@ module cwk_vce_regs
     map[word_of(ADDR_LINE_MASK)]      = 1'b1;
     map[word_of(ADDR_LINE_EFFECTIVE)] = 1'b1;
     map[word_of(ADDR_LINE_PENDING)]   = 1'b1;
+    map[word_of(ADDR_LINE_FOLD)]      = 1'b1;
     map[word_of(ADDR_HOST_STATUS)]    = 1'b1;
     for (int n = 0; n < HOST_WORDS; n++) begin
       map[word_of(ADDR_HOST_RDATA)+n] = 1'b1;
@@ -345,6 +348,7 @@ module cwk_vce_regs
     low_words[word_of(ADDR_LINE_MASK)]       = 32'(lc_reg_mask);
     low_words[word_of(ADDR_LINE_EFFECTIVE)]  = 32'(lc_reg_effective);
     low_words[word_of(ADDR_LINE_PENDING)]    = 32'(lc_reg_pending);
+    low_words[word_of(ADDR_LINE_FOLD)]       = 32'(lc_reg_fold);
     low_words[word_of(ADDR_EVENT_STATUS)]    = 32'(event_status_q);
     low_words[word_of(ADDR_EVENT_ENABLE)]    = 32'(event_enable_q);
     low_words[word_of(ADDR_HOST_ADDR)]       = host_addr_value;

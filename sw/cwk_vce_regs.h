@@ -25,6 +25,7 @@
 #define CWK_VCE_LINE_MASK           0x030u
 #define CWK_VCE_LINE_EFFECTIVE      0x034u
 #define CWK_VCE_LINE_PENDING        0x038u
+#define CWK_VCE_LINE_FOLD           0x03Cu
 #define CWK_VCE_EVENT_STATUS        0x040u
 #define CWK_VCE_EVENT_ENABLE        0x044u
 #define CWK_VCE_HOST_ADDR           0x060u

@@ -23,6 +23,7 @@ package cwk_vce_tb_regs_pkg;
   localparam logic [11:0] REG_LINE_MASK = 12'h030;
   localparam logic [11:0] REG_LINE_EFFECTIVE = 12'h034;
   localparam logic [11:0] REG_LINE_PENDING = 12'h038;
+  localparam logic [11:0] REG_LINE_FOLD = 12'h03C;
   localparam logic [11:0] REG_EVENT_STATUS = 12'h040;
   localparam logic [11:0] REG_EVENT_ENABLE = 12'h044;
   localparam logic [11:0] REG_HOST_ADDR = 12'h060;

@@ -8,32 +8,43 @@
 module cwk_vce_line_ctrl_chk
   import cwk_vce_pkg::*;
 (
-  input logic      clk,
-  input logic      rst_n,
-  input logic      cfg_feq_en,
-  input logic      reg_lc_cmd_valid,
-  input line_cmd_e reg_lc_cmd_op,
-  input line_set_t reg_lc_cmd_lines,
-  input logic      ing_lc_sym_start,
-  input line_set_t ing_lc_sym_valid,
-  input logic      mon_lc_counts_final,
-  input line_set_t mon_lc_collapse,
-  input line_set_t active_q,
-  input line_set_t joining_q,
-  input line_set_t clear_q,
-  input line_set_t mask_q,
-  input line_set_t lc_reg_pending,
-  input logic      cmd_refuse,
-  input line_set_t lc_all_effective,
-  input line_set_t lc_all_joining,
-  input logic      lc_all_batch,
-  input logic      lc_reg_scale_lock,
-  input logic      lc_ing_sym_ready,
-  input logic      lc_reg_cmd_error,
-  input logic      lc_reg_leave_disorder,
-  input logic      lc_reg_join_done,
-  input logic      upd_lc_pass_done,
-  input line_set_t upd_lc_cleared
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     cfg_feq_en,
+  input logic      [         3:0] cfg_sync_log2,
+  input logic                     reg_lc_cmd_valid,
+  input line_cmd_e                reg_lc_cmd_op,
+  input line_set_t                reg_lc_cmd_lines,
+  input logic                     ing_lc_sym_start,
+  input line_set_t                ing_lc_sym_valid,
+  input logic      [SYMBOL_W-1:0] ing_lc_sym_index,
+  input logic                     mon_lc_counts_final,
+  input line_set_t                mon_lc_collapse,
+  input line_set_t                active_q,
+  input line_set_t                joining_q,
+  input line_set_t                clear_q,
+  input line_set_t                mask_q,
+  input line_set_t                lc_reg_pending,
+  input logic                     cmd_refuse,
+  input line_set_t                lc_all_effective,
+  input line_set_t                lc_all_joining,
+  input logic                     lc_all_batch,
+  input logic                     lc_reg_scale_lock,
+  input logic                     lc_ing_sym_ready,
+  input logic                     lc_reg_cmd_error,
+  input logic                     lc_reg_leave_disorder,
+  input logic                     lc_reg_join_done,
+  input logic                     upd_lc_pass_done,
+  input line_set_t                upd_lc_cleared,
+
+  // leave fold
+  input logic      [2*MAX_LINES-1:0] lc_reg_state,
+  input line_set_t                   lc_reg_fold,
+  input logic                        lc_upd_fold_start,
+  input logic      [     LINE_W-1:0] lc_upd_fold_line,
+  input line_set_t                   lc_upd_fold_active,
+  input logic                        upd_lc_busy,
+  input line_set_t                   folding_q
 );
 
   localparam line_set_t BUILT_LINES = line_set_t'((32'd1 << NUM_LINES) - 32'd1);
@@ -148,6 +159,80 @@ module cwk_vce_line_ctrl_chk
   else $error("scale lock differs from the in-service lines");
   // verilog_format: on
 
+  // --------------------------------------------------------------------------
+  // Leave fold
+  // --------------------------------------------------------------------------
+  line_set_t                frozen;
+  logic      [SYMBOL_W-1:0] period_offset;
+  logic                     fold_boundary;
+
+  assign period_offset = ing_lc_sym_index % (SYMBOL_W'(1) << cfg_sync_log2);
+  assign fold_boundary = period_offset != '0 && period_offset % 8 == 0;
+
+  always_comb begin
+    for (int i = 0; i < MAX_LINES; i++) begin
+      frozen[i] = lc_reg_state[2*i+:2] == LINE_FROZEN;
+    end
+  end
+
+  // verilog_format: off
+  a_fold_set_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lc_reg_fold & ~frozen) == '0)
+  else $error("line in the fold set that is not FROZEN");
+
+  a_fold_start_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> $past(ing_lc_sym_start && !upd_lc_busy && fold_boundary))
+  else $error("fold pass start outside a fold boundary or while a pass runs");
+
+  a_fold_start_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |=> !lc_upd_fold_start)
+  else $error("two fold pass starts in a row");
+
+  a_fold_lowest_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |->
+      (lc_reg_fold & ((line_set_t'(2) << lc_upd_fold_line) - line_set_t'(1))) == '0 &&
+      !lc_upd_fold_active[lc_upd_fold_line])
+  else $error("fold pass of line %0d while a lower line waits", lc_upd_fold_line);
+
+  a_fold_active_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> (lc_upd_fold_active & ~(active_q | frozen)) == '0 &&
+                          $countones(lc_upd_fold_active) >= 2)
+  else $error("fold pass set holds a line out of service or fewer than two lines");
+
+  a_fold_leaves_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ing_lc_sym_start |=> ($past(lc_reg_fold) & ~lc_reg_fold) == '0)
+  else $error("line left the fold set outside a boundary");
+
+  a_fold_leaves_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_lc_sym_start |=> $countones($past(lc_reg_fold) & ~lc_reg_fold) <= 1)
+  else $error("more than one line left the fold set at a boundary");
+
+  a_fold_left_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_lc_sym_start && !(fold_boundary && !upd_lc_busy) |=>
+      ($past(lc_reg_fold) & ~lc_reg_fold) == '0)
+  else $error("line left the fold set at a boundary that took no fold");
+
+  a_fold_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> folding_q == (line_set_t'(1) << lc_upd_fold_line))
+  else $error("line of the fold pass not held for the command check");
+
+  a_join_refused_in_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_lc_cmd_valid && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN) &&
+      (reg_lc_cmd_lines & ((ing_lc_sym_start ? '0 : lc_reg_fold) | folding_q) & BUILT_LINES)
+      != '0 |-> cmd_refuse)
+  else $error("JOIN or REJOIN accepted for a line in the fold set or being folded");
+  // verilog_format: on
+
   if (!JOIN_EN) begin : g_no_batch
     // verilog_format: off
     a_no_batch :
@@ -163,11 +248,13 @@ bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg_feq_en           (cfg_feq_en),
+  .cfg_sync_log2        (cfg_sync_log2),
   .reg_lc_cmd_valid     (reg_lc_cmd_valid),
   .reg_lc_cmd_op        (reg_lc_cmd_op),
   .reg_lc_cmd_lines     (reg_lc_cmd_lines),
   .ing_lc_sym_start     (ing_lc_sym_start),
   .ing_lc_sym_valid     (ing_lc_sym_valid),
+  .ing_lc_sym_index     (ing_lc_sym_index),
   .mon_lc_counts_final  (mon_lc_counts_final),
   .mon_lc_collapse      (mon_lc_collapse),
   .active_q             (active_q),
@@ -185,7 +272,14 @@ bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .lc_reg_leave_disorder(lc_reg_leave_disorder),
   .lc_reg_join_done     (lc_reg_join_done),
   .upd_lc_pass_done     (upd_lc_pass_done),
-  .upd_lc_cleared       (upd_lc_cleared)
+  .upd_lc_cleared       (upd_lc_cleared),
+  .lc_reg_state         (lc_reg_state),
+  .lc_reg_fold          (lc_reg_fold),
+  .lc_upd_fold_start    (lc_upd_fold_start),
+  .lc_upd_fold_line     (lc_upd_fold_line),
+  .lc_upd_fold_active   (lc_upd_fold_active),
+  .upd_lc_busy          (upd_lc_busy),
+  .folding_q            (folding_q)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

@@ -31,6 +31,7 @@ module tb_cwk_vce_ctrl;
   localparam logic [11:0] A_LINE_MASK = 12'h030;
   localparam logic [11:0] A_LINE_EFFECTIVE = 12'h034;
   localparam logic [11:0] A_LINE_PENDING = 12'h038;
+  localparam logic [11:0] A_LINE_FOLD = 12'h03C;
   localparam logic [11:0] A_EVENT_STATUS = 12'h040;
   localparam logic [11:0] A_EVENT_ENABLE = 12'h044;
   localparam logic [11:0] A_HOST_ADDR = 12'h060;
@@ -159,6 +160,14 @@ module tb_cwk_vce_ctrl;
   line_set_t                      lc_mon_clear;
   logic                           lc_mon_batch_live;
   logic                           lc_upd_batch_start;
+  logic         [ TONE_CNT_W-1:0] ing_lc_sym_tone_count;
+  logic         [   SYMBOL_W-1:0] ing_lc_sym_index;
+  logic                           upd_lc_busy;
+  line_set_t                      lc_reg_fold;
+  logic                           lc_upd_fold_start;
+  logic         [     LINE_W-1:0] lc_upd_fold_line;
+  line_set_t                      lc_upd_fold_active;
+  logic         [ TONE_CNT_W-1:0] lc_upd_fold_tone_count;
   logic         [ TONE_CNT_W-1:0] store_reg_tone_count;
   logic         [    EPOCH_W-1:0] store_reg_epoch_value;
   logic                           store_reg_fill_busy;
@@ -195,6 +204,7 @@ module tb_cwk_vce_ctrl;
     .lc_reg_state         (lc_reg_state),
     .lc_reg_mask          (lc_reg_mask),
     .lc_reg_pending       (lc_reg_pending),
+    .lc_reg_fold          (lc_reg_fold),
     .lc_reg_effective     (lc_all_effective),
     .lc_reg_scale_lock    (lc_reg_scale_lock),
     .store_reg_tone_count (store_reg_tone_count),
@@ -222,99 +232,116 @@ module tb_cwk_vce_ctrl;
   );
 
   cwk_vce_line_ctrl u_line_ctrl (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cfg_feq_en           (reg_all_cfg.feq_en),
-    .reg_lc_cmd_valid     (reg_lc_cmd_valid),
-    .reg_lc_cmd_op        (reg_lc_cmd_op),
-    .reg_lc_cmd_lines     (reg_lc_cmd_lines),
-    .ing_lc_sym_start     (ing_lc_sym_start),
-    .ing_lc_sym_valid     (ing_lc_sym_valid),
-    .mon_lc_counts_final  (mon_lc_counts_final),
-    .mon_lc_collapse      (mon_lc_collapse),
-    .upd_lc_pass_done     (upd_lc_pass_done),
-    .upd_lc_cleared       (upd_lc_cleared),
-    .upd_lc_batch_done    (upd_lc_batch_done),
-    .lc_reg_state         (lc_reg_state),
-    .lc_reg_mask          (lc_reg_mask),
-    .lc_reg_pending       (lc_reg_pending),
-    .lc_all_effective     (lc_all_effective),
-    .lc_all_joining       (lc_all_joining),
-    .lc_all_batch         (lc_all_batch),
-    .lc_reg_scale_lock    (lc_reg_scale_lock),
-    .lc_ing_sym_ready     (lc_ing_sym_ready),
-    .lc_mon_clear         (lc_mon_clear),
-    .lc_mon_batch_live    (lc_mon_batch_live),
-    .lc_upd_batch_start   (lc_upd_batch_start),
-    .lc_reg_cmd_error     (lc_reg_cmd_error),
-    .lc_reg_leave_disorder(lc_reg_leave_disorder),
-    .lc_reg_join_done     (lc_reg_join_done)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_feq_en            (reg_all_cfg.feq_en),
+    .cfg_sync_log2         (reg_all_cfg.sync_log2),
+    .reg_lc_cmd_valid      (reg_lc_cmd_valid),
+    .reg_lc_cmd_op         (reg_lc_cmd_op),
+    .reg_lc_cmd_lines      (reg_lc_cmd_lines),
+    .ing_lc_sym_start      (ing_lc_sym_start),
+    .ing_lc_sym_valid      (ing_lc_sym_valid),
+    .ing_lc_sym_tone_count (ing_lc_sym_tone_count),
+    .ing_lc_sym_index      (ing_lc_sym_index),
+    .mon_lc_counts_final   (mon_lc_counts_final),
+    .mon_lc_collapse       (mon_lc_collapse),
+    .upd_lc_pass_done      (upd_lc_pass_done),
+    .upd_lc_cleared        (upd_lc_cleared),
+    .upd_lc_batch_done     (upd_lc_batch_done),
+    .upd_lc_busy           (upd_lc_busy),
+    .lc_reg_state          (lc_reg_state),
+    .lc_reg_mask           (lc_reg_mask),
+    .lc_reg_pending        (lc_reg_pending),
+    .lc_reg_fold           (lc_reg_fold),
+    .lc_all_effective      (lc_all_effective),
+    .lc_all_joining        (lc_all_joining),
+    .lc_all_batch          (lc_all_batch),
+    .lc_reg_scale_lock     (lc_reg_scale_lock),
+    .lc_ing_sym_ready      (lc_ing_sym_ready),
+    .lc_mon_clear          (lc_mon_clear),
+    .lc_mon_batch_live     (lc_mon_batch_live),
+    .lc_upd_batch_start    (lc_upd_batch_start),
+    .lc_upd_fold_start     (lc_upd_fold_start),
+    .lc_upd_fold_line      (lc_upd_fold_line),
+    .lc_upd_fold_active    (lc_upd_fold_active),
+    .lc_upd_fold_tone_count(lc_upd_fold_tone_count),
+    .lc_reg_cmd_error      (lc_reg_cmd_error),
+    .lc_reg_leave_disorder (lc_reg_leave_disorder),
+    .lc_reg_join_done      (lc_reg_join_done)
   );
 
   // ==========================================================================
   // Reference model state, as seen in the current cycle
   // ==========================================================================
-  bit                m_ready;
-  bit                m_feq_en;
-  logic [      11:0] m_tone_count;
-  logic [       3:0] m_sync_log2;
-  logic [       3:0] m_pilot_shift;
-  logic [      22:0] m_pilot_seed;
-  logic [       4:0] m_step_exp      [   MAX_LINES];
-  logic [       3:0] m_batch_shift;
-  logic [       3:0] m_leak_shift;
-  logic [       3:0] m_feq_mu_shift;
-  logic [      14:0] m_clip_track;
-  logic [      14:0] m_clip_join;
-  logic [       7:0] m_gate_margin;
-  logic [       3:0] m_gate_persist;
-  logic [      31:0] m_collapse;
-  logic [       2:0] m_scale         [SCALE_GROUPS];
-  logic [       7:0] m_ev_status;
-  logic [       7:0] m_ev_enable;
-  bit                m_irq;
-  logic [      16:0] m_host_addr;
-  bit                m_host_ram;
-  logic [      31:0] m_host_wdata    [           4];
-  logic [      31:0] m_host_rdata    [           4];
-  bit                m_host_busy;
-  bit                m_host_done;
-  bit                m_host_req;
-  bit                m_req_write;
-  bit                m_req_ram;
-  logic [      16:0] m_req_addr;
-  logic [DATA_W-1:0] m_req_wdata;
-  logic [      31:0] m_count         [NUM_COUNTERS];
-  logic [       2:0] m_count_step    [NUM_COUNTERS];
-  bit                m_tone_pending;
-  bit                m_cap_mapped;
-  bit                m_cap_read_only;
-  bit                m_cap_refused;
-  bit                m_cap_write;
-  logic [      31:0] m_cap_value;
+  bit                    m_ready;
+  bit                    m_feq_en;
+  logic [          11:0] m_tone_count;
+  logic [           3:0] m_sync_log2;
+  logic [           3:0] m_pilot_shift;
+  logic [          22:0] m_pilot_seed;
+  logic [           4:0] m_step_exp      [   MAX_LINES];
+  logic [           3:0] m_batch_shift;
+  logic [           3:0] m_leak_shift;
+  logic [           3:0] m_feq_mu_shift;
+  logic [          14:0] m_clip_track;
+  logic [          14:0] m_clip_join;
+  logic [           7:0] m_gate_margin;
+  logic [           3:0] m_gate_persist;
+  logic [          31:0] m_collapse;
+  logic [           2:0] m_scale         [SCALE_GROUPS];
+  logic [           7:0] m_ev_status;
+  logic [           7:0] m_ev_enable;
+  bit                    m_irq;
+  logic [          16:0] m_host_addr;
+  bit                    m_host_ram;
+  logic [          31:0] m_host_wdata    [           4];
+  logic [          31:0] m_host_rdata    [           4];
+  bit                    m_host_busy;
+  bit                    m_host_done;
+  bit                    m_host_req;
+  bit                    m_req_write;
+  bit                    m_req_ram;
+  logic [          16:0] m_req_addr;
+  logic [    DATA_W-1:0] m_req_wdata;
+  logic [          31:0] m_count         [NUM_COUNTERS];
+  logic [           2:0] m_count_step    [NUM_COUNTERS];
+  bit                    m_tone_pending;
+  bit                    m_cap_mapped;
+  bit                    m_cap_read_only;
+  bit                    m_cap_refused;
+  bit                    m_cap_write;
+  logic [          31:0] m_cap_value;
 
   // line model
-  logic [       1:0] l_state         [   MAX_LINES];
-  bit                l_mask          [   MAX_LINES];
-  bit                l_pend_s        [   MAX_LINES];
-  logic [       1:0] l_pend_target   [   MAX_LINES];
-  bit                l_pend_m        [   MAX_LINES];
-  bit                l_pend_mask     [   MAX_LINES];
-  logic [      15:0] l_effective;
-  logic [      15:0] l_joining;
-  bit                l_batch;
-  logic [      15:0] l_clear;
-  logic [      15:0] l_activate;
-  bit                l_batch_done;
-  bit                l_join_done;
-  bit                l_batch_start;
-  bit                l_cmd_error;
-  bit                l_disorder;
-  bit                l_cmd_valid;
-  logic [       2:0] l_cmd_op;
-  logic [      15:0] l_cmd_lines;
+  logic [           1:0] l_state         [   MAX_LINES];
+  bit                    l_mask          [   MAX_LINES];
+  bit                    l_pend_s        [   MAX_LINES];
+  logic [           1:0] l_pend_target   [   MAX_LINES];
+  bit                    l_pend_m        [   MAX_LINES];
+  bit                    l_pend_mask     [   MAX_LINES];
+  logic [          15:0] l_effective;
+  logic [          15:0] l_joining;
+  bit                    l_batch;
+  logic [          15:0] l_clear;
+  logic [          15:0] l_activate;
+  bit                    l_batch_done;
+  bit                    l_join_done;
+  bit                    l_batch_start;
+  bit                    l_cmd_error;
+  bit                    l_disorder;
+  bit                    l_cmd_valid;
+  logic [           2:0] l_cmd_op;
+  logic [          15:0] l_cmd_lines;
 
-  bit                model_on = 1'b1;
+  // fold model: the fold set, the start request and the line being folded
+  logic [          15:0] l_fold;
+  bit                    l_fold_start;
+  logic [    LINE_W-1:0] l_fold_line;
+  logic [          15:0] l_fold_active;
+  logic [TONE_CNT_W-1:0] l_fold_tones;
+  logic [          15:0] l_folding;
+
+  bit                    model_on = 1'b1;
 
   // ==========================================================================
   // Reference model
@@ -446,6 +473,10 @@ module tb_cwk_vce_ctrl;
         end
         A_LINE_PENDING: begin
           value     = 32'(line_pending_word());
+          read_only = 1'b1;
+        end
+        A_LINE_FOLD: begin
+          value     = 32'(l_fold);
           read_only = 1'b1;
         end
         A_EVENT_STATUS:    value = 32'(m_ev_status);
@@ -614,6 +645,12 @@ module tb_cwk_vce_ctrl;
     l_cmd_valid   = 1'b0;
     l_cmd_op      = '0;
     l_cmd_lines   = '0;
+    l_fold        = '0;
+    l_fold_start  = 1'b0;
+    l_fold_line   = '0;
+    l_fold_active = '0;
+    l_fold_tones  = '0;
+    l_folding     = '0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -636,6 +673,13 @@ module tb_cwk_vce_ctrl;
     expect_eq("clear set", lc_mon_clear, l_clear);
     expect_eq("batch live", lc_mon_batch_live, batch_live());
     expect_eq("batch start", lc_upd_batch_start, l_batch_start);
+    expect_eq("fold set", lc_reg_fold, l_fold);
+    expect_eq("fold start", lc_upd_fold_start, l_fold_start);
+    if (l_fold_start) begin
+      expect_eq("fold line", lc_upd_fold_line, l_fold_line);
+      expect_eq("fold active set", lc_upd_fold_active, l_fold_active);
+      expect_eq("fold tone count", lc_upd_fold_tone_count, l_fold_tones);
+    end
     expect_eq("line command valid", reg_lc_cmd_valid, l_cmd_valid);
     if (l_cmd_valid) begin
       expect_eq("line command op", reg_lc_cmd_op, l_cmd_op);
@@ -701,6 +745,12 @@ module tb_cwk_vce_ctrl;
       logic [15:0] cleared;
       bit          batch_running;
       bit          batch_start;
+      logic [15:0] fold_after;
+      logic [15:0] fold_held;
+      logic [15:0] fold_set_a;
+      int          fold_offset;
+      int          fold_line;
+      bit          fold_go;
 
       model_compare();
 
@@ -832,6 +882,44 @@ module tb_cwk_vce_ctrl;
       for (int i = 0; i < MAX_LINES; i++) begin
         if (l_state[i] == S_JOINING && state_next[i] == S_IDLE) clear_next[i] = 1'b1;
       end
+
+      // fold set: entered from ACTIVE to FROZEN. At a fold boundary with no
+      // pass running its lowest line is taken, and folded over the other
+      // ACTIVE and FROZEN lines when they are two or more.
+      fold_after = l_fold;
+      for (int i = 0; i < NUM_LINES; i++) begin
+        if (l_state[i] == S_ACTIVE && state_next[i] == S_FROZEN) fold_after[i] = 1'b1;
+      end
+      fold_offset = int'(ing_lc_sym_index) % (1 << m_sync_log2);
+      fold_go     = 1'b0;
+      fold_held   = '0;
+      if (ing_lc_sym_start && fold_offset != 0 && fold_offset % 8 == 0 && fold_after != '0 &&
+          !upd_lc_busy && !l_fold_start) begin
+        fold_line  = 0;
+        fold_set_a = '0;
+        while (!fold_after[fold_line]) fold_line++;
+        fold_after[fold_line] = 1'b0;
+        for (int i = 0; i < NUM_LINES; i++) begin
+          if (i != fold_line && (state_next[i] == S_ACTIVE || state_next[i] == S_FROZEN)) begin
+            fold_set_a[i] = 1'b1;
+          end
+        end
+        if ($countones(fold_set_a) >= 2) begin
+          fold_go              = 1'b1;
+          fold_held[fold_line] = 1'b1;
+          l_fold_line          = LINE_W'(fold_line);
+          l_fold_active        = fold_set_a;
+          l_fold_tones         = ing_lc_sym_tone_count;
+        end
+      end
+      l_fold_start = fold_go;
+      l_fold       = fold_after;
+      fold_held    = fold_held | fold_after | l_folding;
+      if (fold_go) begin
+        l_folding = 16'(1) << fold_line;
+      end else if (upd_lc_pass_done) begin
+        l_folding = '0;
+      end
       if (ing_lc_sym_start) begin
         l_batch = 1'b0;
         for (int i = 0; i < MAX_LINES; i++) begin
@@ -846,7 +934,8 @@ module tb_cwk_vce_ctrl;
       if (ing_lc_sym_start) l_batch_done = 1'b0;
       if (upd_lc_pass_done && upd_lc_batch_done && JOIN_EN) l_batch_done = 1'b1;
 
-      // JOIN and REJOIN wait while a batch runs, and for lines being cleared
+      // JOIN and REJOIN wait while a batch runs, and for lines being cleared,
+      // waiting for their fold or being folded
       batch_running = 1'b0;
       for (int i = 0; i < MAX_LINES; i++) begin
         if (state_next[i] == S_JOINING) batch_running = 1'b1;
@@ -859,7 +948,7 @@ module tb_cwk_vce_ctrl;
             case (l_cmd_op)
               OP_JOIN, OP_REJOIN:
               if (pend_s_next[i] || !(state_next[i] == S_IDLE || state_next[i] == S_FROZEN) ||
-                  clear_next[i] || (!ing_lc_sym_start && l_activate[i]))
+                  clear_next[i] || (!ing_lc_sym_start && l_activate[i]) || fold_held[i])
                 cmd_refused = 1'b1;
               OP_LEAVE:
               if (pend_s_next[i] || !(state_next[i] == S_ACTIVE || state_next[i] == S_JOINING))
@@ -1101,6 +1190,9 @@ module tb_cwk_vce_ctrl;
     upd_lc_pass_done      = 1'b0;
     upd_lc_cleared        = '0;
     upd_lc_batch_done     = 1'b0;
+    upd_lc_busy           = 1'b0;
+    ing_lc_sym_tone_count = TONE_CNT_W'(MAX_TONES);
+    ing_lc_sym_index      = 16'd8;
     store_reg_tone_count  = TONE_CNT_W'(MAX_TONES);
     store_reg_epoch_value = '0;
     store_reg_fill_busy   = 1'b0;

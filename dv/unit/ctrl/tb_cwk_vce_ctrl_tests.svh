@@ -29,6 +29,22 @@ task automatic line_cmd_expect(input logic [2:0] op, input logic [15:0] lines, i
   expect_eq($sformatf("CMD_ERROR for op %0d lines 0x%04h", op, lines), lc_reg_cmd_error, refused);
 endtask
 
+// A fold pass stand-in for tests that only need folds to end
+bit auto_fold_end = 1'b0;
+
+initial begin
+  forever begin
+    @(posedge clk);
+    if (rst_n && auto_fold_end && lc_upd_fold_start) begin
+      @(negedge clk);
+      @(negedge clk);
+      upd_lc_pass_done = 1'b1;
+      @(negedge clk);
+      upd_lc_pass_done = 1'b0;
+    end
+  end
+end
+
 task automatic clear_events();
   write_ok(A_EVENT_STATUS, 32'hFF);
 endtask
@@ -147,6 +163,7 @@ task automatic t_reset_values();
   read_expect(A_LINE_MASK, 32'h0);
   read_expect(A_LINE_EFFECTIVE, 32'h0);
   read_expect(A_LINE_PENDING, 32'h0);
+  read_expect(A_LINE_FOLD, 32'h0);
   read_expect(A_EVENT_STATUS, 32'h0);
   read_expect(A_EVENT_ENABLE, 32'h0);
   read_expect(A_HOST_ADDR, 32'h0);
@@ -186,6 +203,7 @@ task automatic t_access_types();
       A_LINE_MASK,
       A_LINE_EFFECTIVE,
       A_LINE_PENDING,
+      A_LINE_FOLD,
       A_HOST_STATUS,
       A_HOST_RDATA,
       A_HOST_RDATA + 12'hC,
@@ -202,8 +220,8 @@ task automatic t_access_types();
       12'h3F4
   };
   logic [11:0] unmapped_list[] = '{
-      12'h03C,
       12'h048,
+      12'h04C,
       12'h05C,
       12'h06C,
       12'h090,
@@ -796,6 +814,7 @@ task automatic t_collapse();
 
   apply_reset();
   clear_events();
+  auto_fold_end = 1'b1;
   line_cmd(OP_REJOIN, 16'h0007);
   idle(2);
   boundary();
@@ -842,7 +861,8 @@ task automatic t_collapse();
   @(negedge clk);
   expect_eq("LEAVE after collapse", state_of(1), S_FROZEN);
 
-  // a command meeting a collapse of its line sees the FROZEN state
+  // a command meeting a collapse of its line sees the FROZEN state and the
+  // fold set that the line has just entered, so REJOIN is refused too
   for (int op = 0; op < 2; op++) begin
     if (state_of(2) != S_ACTIVE) begin
       line_cmd(OP_REJOIN, 16'h0004);
@@ -857,12 +877,14 @@ task automatic t_collapse();
       end
       collapse_at(setup + 2, 16'h0004);
     join
-    expect_eq("command checked after the collapse", lc_reg_cmd_error, op == 0);
+    expect_eq("command checked after the collapse", lc_reg_cmd_error, 1'b1);
     idle(2);
     boundary();
     idle(2);
-    expect_eq("line after the boundary", state_of(2), (op == 0) ? S_FROZEN : S_ACTIVE);
+    expect_eq("line after the boundary", state_of(2), S_FROZEN);
   end
+  idle(4);
+  auto_fold_end = 1'b0;
 endtask
 
 // ============================================================================
@@ -973,9 +995,215 @@ task automatic t_join();
 endtask
 
 // ============================================================================
+// Leave fold
+// ============================================================================
+int                         fold_starts;
+logic      [    LINE_W-1:0] last_fold_line;
+line_set_t                  last_fold_active;
+logic      [TONE_CNT_W-1:0] last_fold_tones;
+
+initial fold_starts = 0;
+
+always @(posedge clk) begin
+  if (rst_n && lc_upd_fold_start) begin
+    fold_starts++;
+    last_fold_line   = lc_upd_fold_line;
+    last_fold_active = lc_upd_fold_active;
+    last_fold_tones  = lc_upd_fold_tone_count;
+  end
+end
+
+task automatic boundary_index(input int index, input line_set_t valid = '1);
+  ing_lc_sym_index = SYMBOL_W'(index);
+  boundary(valid);
+endtask
+
+task automatic expect_fold(input string what, input int starts, input int line,
+                           input line_set_t active, input int tones);
+  expect_eq({what, ": fold starts"}, fold_starts, starts);
+  expect_eq({what, ": fold line"}, last_fold_line, line);
+  expect_eq({what, ": set A"}, last_fold_active, active);
+  expect_eq({what, ": tone count"}, last_fold_tones, tones);
+endtask
+
+// Boundaries that must not start a fold: the set and the start count hold
+task automatic expect_no_fold(input string what, input int index, input int starts,
+                              input logic [31:0] set);
+  boundary_index(index);
+  idle(2);
+  expect_eq($sformatf("%s, index %0d: fold starts", what, index), fold_starts, starts);
+  read_expect(A_LINE_FOLD, set);
+endtask
+
+task automatic t_fold();
+  int starts;
+  int tones;
+
+  apply_reset();
+  clear_events();
+  write_ok(A_CTRL, 32'h1);
+  line_cmd(OP_REJOIN, 16'h000F);
+  idle(2);
+  boundary_index(1);
+  idle(1);
+  read_expect(A_LINE_FOLD, 32'h0);
+
+  // two lines leave while a pass runs: both enter the set, nothing starts
+  starts      = fold_starts;
+  upd_lc_busy = 1'b1;
+  line_cmd(OP_LEAVE, 16'h0006);
+  idle(2);
+  boundary_index(8);
+  idle(2);
+  read_expect(A_LINE_FOLD, 32'h0006);
+  expect_eq("no fold start while a pass runs", fold_starts, starts);
+  upd_lc_busy = 1'b0;
+
+  // sync period 256: offsets that are no nonzero multiple of 8
+  expect_no_fold("period 256", 0, starts, 32'h0006);
+  expect_no_fold("period 256", 1, starts, 32'h0006);
+  expect_no_fold("period 256", 4, starts, 32'h0006);
+  expect_no_fold("period 256", 12, starts, 32'h0006);
+  expect_no_fold("period 256", 255, starts, 32'h0006);
+  expect_no_fold("period 256", 256, starts, 32'h0006);
+  expect_no_fold("period 256", 259, starts, 32'h0006);
+  expect_no_fold("period 256", 1024, starts, 32'h0006);
+
+  // lowest line first, over the ACTIVE and FROZEN lines, masked or not
+  line_cmd(OP_MASK, 16'h0001);
+  idle(2);
+  tones                 = (MAX_TONES > 77) ? 77 : MAX_TONES;
+  ing_lc_sym_tone_count = TONE_CNT_W'(tones);
+  boundary_index(256 + 40);
+  idle(2);
+  expect_fold("fold at offset 40", starts + 1, 1, 16'h000D, tones);
+  read_expect(A_LINE_FOLD, 32'h0004);
+  expect_eq("masked line out of the effective set", lc_all_effective, 16'h0008);
+  ing_lc_sym_tone_count = TONE_CNT_W'(MAX_TONES);
+
+  // JOIN and REJOIN refused for the line being folded and for the line
+  // waiting in the set, accepted once the pass has ended
+  line_cmd_expect(OP_REJOIN, 16'h0002, 1'b1);
+  line_cmd_expect(OP_JOIN, 16'h0002, 1'b1);
+  line_cmd_expect(OP_REJOIN, 16'h0004, 1'b1);
+  line_cmd_expect(OP_JOIN, 16'h0004, 1'b1);
+  pass_end(16'h0000, 1'b0);
+  line_cmd_expect(OP_REJOIN, 16'h0006, 1'b1);
+  line_cmd_expect(OP_REJOIN, 16'h0002, 1'b0);
+  read_expect(A_LINE_PENDING, 32'h0002);
+
+  // the REJOIN acts first, so the rejoined line is in A
+  boundary_index(248);
+  idle(2);
+  expect_fold("fold at offset 248", starts + 2, 2, 16'h000B, MAX_TONES);
+  read_expect(A_LINE_FOLD, 32'h0000);
+  expect_eq("rejoined line active", state_of(1), S_ACTIVE);
+  line_cmd_expect(OP_REJOIN, 16'h0004, 1'b1);
+  pass_end(16'h0000, 1'b0);
+
+  // sync period 16: only offset 8 is a fold boundary
+  write_ok(A_SYNC_PERIOD, 32'h4);
+  collapse_at(cycle + 2, 16'h0008);
+  idle(1);
+  read_expect(A_LINE_FOLD, 32'h0008);
+  expect_no_fold("period 16", 16, starts + 2, 32'h0008);
+  expect_no_fold("period 16", 4, starts + 2, 32'h0008);
+  expect_no_fold("period 16", 15, starts + 2, 32'h0008);
+  expect_no_fold("period 16", 256, starts + 2, 32'h0008);
+  expect_no_fold("period 16", 32 + 12, starts + 2, 32'h0008);
+  upd_lc_busy = 1'b1;
+  expect_no_fold("period 16 with a pass running", 24, starts + 2, 32'h0008);
+  upd_lc_busy = 1'b0;
+  boundary_index(256 + 8);
+  idle(2);
+  expect_fold("fold at offset 8 of period 16", starts + 3, 3, 16'h0007, MAX_TONES);
+  line_cmd_expect(OP_JOIN, 16'h0008, 1'b1);
+  pass_end(16'h0000, 1'b0);
+  write_ok(A_SYNC_PERIOD, 32'h8);
+
+  // a LEAVE and a collapse in the same boundary, folded in line order over
+  // the other lines ACTIVE or FROZEN
+  line_cmd_expect(OP_REJOIN, 16'h000C, 1'b0);
+  boundary_index(3);
+  line_cmd(OP_LEAVE, 16'h0004);
+  idle(2);
+  ing_lc_sym_index = 16'd16;
+  fork
+    boundary_at(cycle + 2);
+    collapse_at(cycle + 2, 16'h0002);
+  join
+  idle(2);
+  expect_fold("fold of the collapsed line first", starts + 4, 1, 16'h000D, MAX_TONES);
+  read_expect(A_LINE_FOLD, 32'h0004);
+  pass_end(16'h0000, 1'b0);
+  boundary_index(24);
+  idle(2);
+  expect_fold("then the line that left", starts + 5, 2, 16'h000B, MAX_TONES);
+  pass_end(16'h0000, 1'b0);
+
+  // the JOIN of a folded line is accepted after its pass
+  line_cmd_expect(OP_JOIN, 16'h0004, 1'b0);
+  boundary_index(5);
+
+  // no other line: the line leaves the set at a fold boundary without a pass
+  apply_reset();
+  write_ok(A_CTRL, 32'h1);
+  starts = fold_starts;
+  line_cmd(OP_REJOIN, 16'h0001);
+  idle(2);
+  boundary_index(1);
+  line_cmd(OP_LEAVE, 16'h0001);
+  idle(2);
+  expect_no_fold("no other line", 8, starts, 32'h0000);
+  line_cmd_expect(OP_REJOIN, 16'h0003, 1'b0);
+  boundary_index(9);
+
+  // one other line: the same, and the next line waits for a later fold
+  // boundary
+  line_cmd(OP_LEAVE, 16'h0003);
+  idle(2);
+  expect_no_fold("two lines leave", 2, starts, 32'h0003);
+  expect_no_fold("one other line", 16, starts, 32'h0002);
+  line_cmd_expect(OP_REJOIN, 16'h0001, 1'b0);
+  line_cmd_expect(OP_REJOIN, 16'h0002, 1'b1);
+  expect_no_fold("next line waits", 17, starts, 32'h0002);
+  expect_eq("dropped line rejoined", state_of(0), S_ACTIVE);
+  expect_no_fold("one other line", 32, starts, 32'h0000);
+  line_cmd_expect(OP_REJOIN, 16'h0002, 1'b0);
+  boundary_index(33);
+
+  // A of FROZEN lines only
+  line_cmd_expect(OP_REJOIN, 16'h0004, 1'b0);
+  boundary_index(35);
+  line_cmd(OP_LEAVE, 16'h0007);
+  idle(2);
+  expect_no_fold("three lines leave", 58, starts, 32'h0007);
+  boundary_index(64);
+  idle(2);
+  expect_fold("fold over FROZEN lines", starts + 1, 0, 16'h0006, MAX_TONES);
+  read_expect(A_LINE_FOLD, 32'h0006);
+
+  // reset clears the set and the line being folded
+  apply_reset();
+  read_expect(A_LINE_FOLD, 32'h0000);
+  line_cmd_expect(OP_REJOIN, 16'h0001, 1'b0);
+endtask
+
+// ============================================================================
 // Random traffic against the model
 // ============================================================================
 bit random_stop;
+
+// Symbol indices weighted to the offsets that decide a fold boundary
+function automatic logic [SYMBOL_W-1:0] random_symbol();
+  case ($urandom_range(
+      3, 0
+  ))
+    0:       return SYMBOL_W'($urandom);
+    1:       return SYMBOL_W'($urandom_range(63, 0) * 16);
+    default: return SYMBOL_W'($urandom_range(511, 0) * 8);
+  endcase
+endfunction
 
 task automatic random_environment();
   int quiet = 0;
@@ -997,6 +1225,8 @@ task automatic random_environment();
       mon_lc_counts_final = 1'b1;
       continue;
     end
+    if ($urandom_range(19, 0) == 0) upd_lc_busy = !upd_lc_busy;
+
     ing_reg_malformed = $urandom_range(15, 0) == 0;
     ef_reg_overrun    = $urandom_range(15, 0) == 0;
     store_reg_epoch   = $urandom_range(15, 0) == 0;
@@ -1020,10 +1250,12 @@ task automatic random_environment();
         mon_lc_collapse = 16'($urandom) & 16'($urandom);
       end
       if ($urandom_range(9, 0) == 0) begin
-        ing_lc_sym_start = 1'b1;
-        ing_reg_symbol   = 1'b1;
-        ing_lc_sym_valid = ($urandom_range(3, 0) == 0) ? 16'($urandom) : '1;
-        quiet            = $urandom_range(4, 1);
+        ing_lc_sym_start      = 1'b1;
+        ing_lc_sym_index      = random_symbol();
+        ing_reg_symbol        = 1'b1;
+        ing_lc_sym_tone_count = TONE_CNT_W'($urandom_range(MAX_TONES, 1));
+        ing_lc_sym_valid      = ($urandom_range(3, 0) == 0) ? 16'($urandom) : '1;
+        quiet                 = $urandom_range(4, 1);
       end
     end
   end
@@ -1032,6 +1264,7 @@ task automatic random_environment();
   upd_lc_pass_done  = 1'b0;
   upd_lc_cleared    = '0;
   upd_lc_batch_done = 1'b0;
+  upd_lc_busy       = 1'b0;
 endtask
 
 task automatic random_access();
@@ -1177,6 +1410,7 @@ initial begin
       t_line_cmds();
       t_collapse();
       t_join();
+      t_fold();
     end
     t_reset_mid();
     t_random(3000, 1'b0);
@@ -1185,7 +1419,9 @@ initial begin
     fail($sformatf("unknown test %s", test));
   end
 
-  $display("tb_cwk_vce_ctrl: %0d checks, %0d errors", checks, errors);
+  $display("tb_cwk_vce_ctrl: %0d checks, %0d errors, %0d fold pass starts", checks, errors,
+           fold_starts);
+  if (NUM_LINES >= 4 && fold_starts == 0) fail("no fold pass started");
   if (errors != 0 || checks == 0) $fatal(1, "tb_cwk_vce_ctrl FAILED");
   $display("tb_cwk_vce_ctrl PASSED");
   $finish;
