@@ -27,8 +27,8 @@ pipeline constants that the units share.
    coef_store    RAM arbitration, in-flight set, commit lock, epochs, host, zero fill
    error_former  Pilots, errors, error energy and output power on sync symbols
    monitor       Verdicts, power estimates, statistics, symbol-end release
-   updater       Pass sequencer, sign-LMS datapath, commit buffer
-   line_ctrl     Line states, commands, effective and joining sets
+   updater       Pass sequencer, sign-LMS and fold datapaths, commit buffer
+   line_ctrl     Line states, commands, effective and joining sets, fold set
    regs          APB4 registers, counters, events and interrupt
    ============  ===============================================================
 
@@ -183,6 +183,23 @@ last write. The store counts the committed tone itself in that last write
 cycle, so a beat let through as the lock drops already takes the new epoch.
 A commit's G tap words are written in its first G write cycles.
 
+With the joining estimator built in, ``cwk_vce_upd_join`` holds the row
+records and a count of the passes that can update them, which are the passes
+of well-formed verdicts with ``batch_live`` set. ``lc_upd_batch_start`` clears
+the records and the count, and takes precedence over a pass setup in the same
+cycle. Both are updated in the first cycle of the pass. The batch completes
+when every effective or joining row has a full record after that update, or
+when the pass is the 48th one counted since the batch start. The count holds
+at 48, so a later pass without a batch start completes nothing by this rule.
+The completion and the rows to zero are registered two cycles into the pass,
+before the first coefficient word returns. A completing pass zeroes the joining
+entries of every row whose record is still incomplete, when the row is
+effective or joining or its record is not empty, and the zero takes precedence
+over the row's own contribution in that pass. ``upd_lc_batch_done`` comes with
+the done pulse and stays low when a batch start arrived between the verdict
+and the end of the pass. The updater checker counts the same passes from the
+verdicts and asserts that no batch runs more than 48 of them.
+
 ``mon_lc_counts_final`` is high when the monitor has processed the symbol-end
 marker of every symbol that has started. A line's ``mon_lc_collapse`` pulse
 comes two cycles after the result record that brings its count to a quarter,
@@ -194,7 +211,100 @@ without a register. The line controller's ``lc_ing_sym_ready`` is high when
 that holds and no line update is in progress, so the next symbol's effective
 set is formed only after the previous symbol has left the lanes.
 
-5 Primitives
+5 Leave Fold
+============
+
+5.1 Line Controller
+-------------------
+
+The line controller keeps the fold set (LINE_FOLD) in a register. A line
+enters it in the cycle it goes from ACTIVE to FROZEN, by LEAVE at a boundary
+or by a collapse, and leaves it only when its fold is taken at a fold
+boundary. Reset clears it.
+
+A boundary is a fold boundary when its symbol index modulo 2^SYNC_LOG2 is a
+nonzero multiple of 8. The index is taken from the order entry that the
+ingress pushes with the boundary beat (``ing_lc_sym_index``), and SYNC_LOG2
+from the configuration record in the same cycle. At a fold boundary, after
+the boundary's own operations, the controller takes the lowest line L of the
+fold set when ``upd_lc_busy`` is low and no start is already on its way.
+``upd_lc_busy`` is high while a pass runs and in the cycle a verdict starts
+one. A fold boundary is at least 8 symbols after a sync symbol, so that
+symbol's verdict has long been formed and any pass it started shows in
+``upd_lc_busy``. Set A holds the other lines that are ACTIVE or FROZEN after
+the boundary, masked or not. With two or more lines in A a fold pass is
+requested. Otherwise L leaves the set without a pass and the next line waits
+for a later fold boundary.
+
+JOIN and REJOIN are refused for a line in the fold set and for the line of
+the running fold pass. The controller holds that line from the request until
+the next ``upd_lc_pass_done``. The command check sees the fold set and this
+line as the boundary of its cycle leaves them, but not the end of a pass in
+the same cycle.
+
+The start request is registered and goes to the updater in the cycle after
+the boundary, with the signals in the table below.
+
+.. table:: Fold pass request
+
+   ==========================  =====  ==========================================================
+   Signal                      Width  Meaning
+   ==========================  =====  ==========================================================
+   ``lc_upd_fold_start``       1      One-cycle request, the cycle after the boundary
+   ``lc_upd_fold_line``        4      L, the lowest line of the fold set
+   ``lc_upd_fold_active``      16     A, the other lines ACTIVE or FROZEN after the boundary
+   ``lc_upd_fold_tone_count``  12     Tone count applied at the boundary
+   ``upd_lc_busy``             1      Pass running, or a verdict pass starting
+   ==========================  =====  ==========================================================
+
+5.2 Updater
+-----------
+
+A fold pass uses the pass control, the commit buffer and the commit bursts of
+the tracking pass, so its start raises ``upd_all_pass_active`` one cycle after
+the request and its end gives the ``upd_store_pass_done`` pulse that steps the
+epoch. A flag kept with the pass selects the fold datapath. During a fold pass
+the tracking datapath, the joining records and FEQ tracking see no read data
+and no commit grant, and ``upd_lc_cleared`` and ``upd_lc_batch_done`` stay
+low.
+
+The sequencer issues no tap RAM read and reads every tone's COEF_WORDS words
+twice in ascending order. The first sweep captures C_iL and C_Lj of the tone
+into one set of registers, and the second computes every word and fills the
+commit buffer slot of the tone's parity. Read data returns in issue order, so
+the capture of tone t+1 always follows the last use of tone t's registers.
+``upd_store_read_below`` steps after the first read of the first sweep, so the
+host lock covers the tone from that read until its commit. A tone's reads
+still wait for the grant of the commit two tones back.
+
+The fold datapath handles one word of four entries a cycle in the stages
+below.
+
+.. table:: Fold datapath stages
+
+   =====  ==================================================================
+   Stage  Work
+   =====  ==================================================================
+   0      Read data registered, word, sweep and tone counters, group scale
+   1      Pair of each lane, capture hits and fold flag (i and j in A)
+   2      Row and column registers loaded (capture sweep), or C_iL and C_Lj selected
+   3      C_Lj negated to 17 bits
+   4, 5   ``cwk_cmul``, C_iL x (-C_Lj) with 34-bit parts
+   6      sat(round(-P, 15 + s) + C, 16) in ``cwk_round_sat``, or C written back
+   =====  ==================================================================
+
+The negation is taken on C_Lj so that no stage adds a 34-bit negation to the
+rounding adder. It is exact because convergent rounding is symmetric about
+zero. Slots of lines outside the build are never captured or folded.
+
+A fold pass needs 2 x COEF_WORDS free coefficient read slots a tone. With
+every slot free it takes about 122 cycles a tone, and with the unit
+testbench's full-load slot pattern 867 cycles a tone, or 12.4 symbols for
+2,048 tones (``make -f dv/unit/updater/updater.mk upd-test``, first seed). The
+8-symbol bound applies to the pass of a sync symbol only. A sync symbol that
+starts while a fold pass runs overruns like any other.
+
+6 Primitives
 ============
 
 The primitives have the ports below. Datapath registers in them carry no
