@@ -432,6 +432,18 @@ void cwk_core_reset(void) {
   }
   cwk_m.line_mask = 0;
   cwk_m.effective = 0;
+  cwk_m.batch_flag = 0;
+  memset(cwk_m.join_record, 0, sizeof cwk_m.join_record);
+  cwk_m.clear_set = 0;
+  cwk_m.clear_join = 0;
+  cwk_m.pass_clear = 0;
+  cwk_m.pass_completes = 0;
+  cwk_m.batch_passes = 0;
+  cwk_m.activate_next = 0;
+  cwk_m.batch_done = 0;
+  cwk_m.fold_set = 0;
+  cwk_m.fold_line = -1;
+  cwk_m.fold_active = 0;
 
   /* epochs, passes and confirmations */
   cwk_m.epoch = 0;

@@ -118,7 +118,8 @@ int  cwk_model_pending_beats(void);
  * Timing reports from the testbench
  * ----------------------------------------------------------------------------
  * A pass is pending from the push of the last beat of a sync symbol that
- * starts one until cwk_model_pass_done, which the testbench calls when it
+ * starts one, or of the first beat of a symbol whose boundary starts a fold
+ * pass, until cwk_model_pass_done, which the testbench calls when it
  * observes the epoch counter step (or the EPOCH event). The model then steps
  * E, PASS_COUNT and the EPOCH event. It returns -1 when no pass was pending.
  *
@@ -134,6 +135,22 @@ int  cwk_model_pending_beats(void);
  * the first boundary pushed after cwk_model_pass_done of the pass that
  * completed or cleared it, so the testbench reports that pass's end before
  * it pushes the next symbol's first beat.
+ *
+ * Fold pass: at a fold boundary (symbol index modulo the sync period a
+ * nonzero multiple of 8 and at most the period less 8), after its commands,
+ * the model takes the lowest line of the fold set when no pass is pending.
+ * The set A holds the other lines that are ACTIVE or FROZEN. With fewer
+ * than two lines in A the line only leaves the fold set. Otherwise a fold
+ * pass starts. Its tones carry E or E+1 as those of any pass, and it ends
+ * with cwk_model_pass_done, so the end of every pass is reported before the
+ * next first beat is pushed. A fold pass still pending at the next sync
+ * symbol makes it overrun, as any pass does. JOIN and REJOIN of the folded
+ * line are refused until cwk_model_pass_done, so a test writes them only
+ * after it has reported the end of the pass. A test writes TONE_SCALE only
+ * while no pass is pending, because the model applies the scales of the
+ * pass start. cwk_model_fold_line gives the line of the pending fold pass
+ * (-1 when the pending pass is no fold) and cwk_model_fold_active the set A
+ * it latched, which the testbench passes to cwk_chan_dbl_fold.
  *
  * cwk_model_zero_fill_done is called when STATUS shows the zero fill ended,
  * cwk_model_host_done when HOST_STATUS shows the access done. Until then the
@@ -163,10 +180,15 @@ int         cwk_model_effective(void);
 int         cwk_model_line_state(int line);
 int         cwk_model_lane_cycles(void);
 
-/* Walsh record of a row, the clear set, and whether a join batch runs */
+/* Walsh record of a row, the clear set, whether a join batch runs, and
+   the passes of the batch that updated the records */
 int         cwk_model_join_record(int line);
 int         cwk_model_clear_set(void);
+int         cwk_model_fold_set(void);
+int         cwk_model_fold_line(void);
+int         cwk_model_fold_active(void);
 int         cwk_model_batch_runs(void);
+int         cwk_model_batch_passes(void);
 int         cwk_model_error_count(void);
 const char *cwk_model_last_error(void);
 
@@ -264,7 +286,15 @@ double cwk_chan_line_residual_db(int source, int line);
  * per tone over 2 x signal_amplitude^2. With FEQ tracking in the model's
  * build the run tracks its exact taps by the same rule. The Walsh records
  * are cleared when a batch starts (a joining set after none), and
- * cwk_chan_dbl_clear zeroes the rows and columns of lines that left it. */
+ * cwk_chan_dbl_clear zeroes the rows and columns of lines that left it.
+ * The 48th sync symbol of a batch with an accepted row completes it as the
+ * model's 48th record-updating pass does, and zeroes the joining entries
+ * of the rows whose record is not complete.
+ * cwk_chan_dbl_fold applies the fold of a line over the pairs of
+ * active_mask (the line itself taken out) in exact arithmetic, within the
+ * saturation limits. The testbench calls it when the model starts a fold
+ * pass, with cwk_model_fold_line and cwk_model_fold_active, in order with
+ * the calls of cwk_chan_dbl_sync. */
 
 void   cwk_chan_dbl_config_from_model(void);
 void   cwk_chan_dbl_reset(int start);
@@ -274,6 +304,7 @@ int    cwk_chan_dbl_tap(int line, int tone);
 double cwk_chan_dbl_power(int line);
 double cwk_chan_dbl_energy_db(int line);
 void   cwk_chan_dbl_clear(int line_mask);
+void   cwk_chan_dbl_fold(int line, int active_mask);
 
 #ifdef __cplusplus
 }

@@ -68,6 +68,7 @@ typedef struct {
   cwk_cplx_t *feq_double;
   uint16_t    join_record[CWK_LINES];
   int         batch_running;
+  int         batch_passes;
   int         feq_track;
   int         feq_mu_shift;
   int         step_exp[CWK_LINES];
@@ -991,6 +992,7 @@ void cwk_chan_dbl_reset(int start) {
   memset(cwk_ch.join_sum, 0, cells * sizeof(cwk_cplx_t));
   memset(cwk_ch.join_record, 0, sizeof cwk_ch.join_record);
   cwk_ch.batch_running = 0;
+  cwk_ch.batch_passes = 0;
   memcpy(cwk_ch.feq_double, cwk_ch.feq_exact,
          (size_t)cwk_ch.tones * CWK_LINES * sizeof(cwk_cplx_t));
   memset(cwk_ch.power_valid, 0, sizeof cwk_ch.power_valid);
@@ -1095,7 +1097,7 @@ static void cwk_chan_dbl_update(int walsh, uint16_t eff, uint16_t join,
   uint16_t rows = eff | join;
   uint16_t contributing = 0;
   uint16_t completing = 0;
-  uint16_t stale = 0;
+  uint16_t partial = 0;
   int completes = join != 0;
   int tone;
   int row;
@@ -1114,11 +1116,20 @@ static void cwk_chan_dbl_update(int walsh, uint16_t eff, uint16_t join,
       completes = 0;
     }
   }
+
+  /* The run starts a pass only for accepted rows, so a pass that the clear
+     set alone starts in the model is not counted here. */
+  if (join != 0 && accepted != 0 && ++cwk_ch.batch_passes >= CWK_BATCH_PASSES) {
+    completes = 1;
+  }
   for (row = 0; completes && row < cwk_ch.lines; row++) {
     uint16_t record = cwk_ch.join_record[row];
 
-    if (!(rows & (1u << row)) && record != 0 && record != 0xFFFFu) {
-      stale |= (uint16_t)(1u << row);
+    if (contributing & (1u << row)) {
+      record |= (uint16_t)(1u << walsh);
+    }
+    if (record != 0xFFFFu && ((rows & (1u << row)) || record != 0)) {
+      partial |= (uint16_t)(1u << row);
     }
   }
 
@@ -1159,7 +1170,7 @@ static void cwk_chan_dbl_update(int walsh, uint16_t eff, uint16_t join,
             cwk_ch.join_sum[index] = 0.0;
           }
         }
-        if ((stale & (1u << row)) && (join & (1u << column))) {
+        if ((partial & (1u << row)) && joining_entry) {
           cwk_ch.coef[index] = 0.0;
           cwk_ch.join_sum[index] = 0.0;
         }
@@ -1201,6 +1212,40 @@ void cwk_chan_dbl_clear(int line_mask) {
   for (row = 0; row < cwk_ch.lines; row++) {
     if ((line_mask >> row) & 1) {
       cwk_ch.join_record[row] = 0;
+    }
+  }
+}
+
+/* Rank-one downdate that takes line L out of the active set A, exact but
+   for the saturation limits of the coefficient format */
+void cwk_chan_dbl_fold(int line, int active_mask) {
+  uint16_t active = (uint16_t)(active_mask & ((1 << cwk_ch.lines) - 1));
+  int tone;
+  int row;
+  int column;
+
+  if (!cwk_ch.ready || line < 0 || line >= cwk_ch.lines) {
+    return;
+  }
+  active &= (uint16_t)~(1u << line);
+  for (tone = 0; tone < cwk_ch.tones; tone++) {
+    for (row = 0; row < cwk_ch.lines; row++) {
+      cwk_cplx_t through = cwk_ch.coef[cwk_chan_index(tone, row, line)];
+
+      if (!(active & (1u << row))) {
+        continue;
+      }
+      for (column = 0; column < cwk_ch.lines; column++) {
+        size_t index = cwk_chan_index(tone, row, column);
+
+        if (column == row || !(active & (1u << column))) {
+          continue;
+        }
+        cwk_ch.coef[index] = cwk_chan_saturate(
+            cwk_ch.coef[index] -
+                through * cwk_ch.coef[cwk_chan_index(tone, line, column)],
+            cwk_chan_scale(tone));
+      }
     }
   }
 }
@@ -1279,6 +1324,7 @@ int cwk_chan_dbl_sync(int symbol, int effective, int joining, int overrun) {
   cwk_ch.gate_prev_joining = join;
   if (join != 0 && !cwk_ch.batch_running) {
     memset(cwk_ch.join_record, 0, sizeof cwk_ch.join_record);
+    cwk_ch.batch_passes = 0;
     memset(cwk_ch.join_sum, 0,
            (size_t)cwk_ch.tones * CWK_LINES * CWK_LINES * sizeof(cwk_cplx_t));
   }

@@ -161,10 +161,26 @@ int cwk_model_join_record(int line) {
   return cwk_m.join_record[line];
 }
 
+int cwk_model_fold_set(void) {
+  return cwk_m.fold_set;
+}
+
+int cwk_model_fold_line(void) {
+  return cwk_m.fold_line;
+}
+
+int cwk_model_fold_active(void) {
+  return cwk_m.fold_active;
+}
+
 int cwk_model_clear_set(void) {
   return cwk_m.clear_set;
 }
 
 int cwk_model_batch_runs(void) {
   return cwk_batch_runs();
+}
+
+int cwk_model_batch_passes(void) {
+  return cwk_m.batch_passes;
 }

@@ -18,6 +18,7 @@
 #define CWK_IMAGES          4
 #define CWK_TONES_PER_SCALE 16
 #define CWK_SCALE_GROUPS    128
+#define CWK_BATCH_PASSES    48
 
 /* Register map, field values and reset values */
 #include "../../sw/cwk_vce_regs.h"
@@ -60,6 +61,11 @@ extern "C" {
    cleared JOIN becomes ACTIVE, so a LEAVE checked against JOINING sends the
    line to IDLE. */
 #define CWK_OPEN_COMMANDS_BEFORE_ACTIVATION 1
+
+/* A pass that a nonempty clear set starts without an accepted row counts
+   towards the pass limit of a running batch like any other pass of a
+   well-formed sync symbol with a line still JOINING at its end. */
+#define CWK_OPEN_CLEAR_PASS_COUNTS_IN_BATCH 1
 
 /* JOIN is accepted as Join Batches and Row Clears specifies. The release
    of the design without join batches refuses every JOIN with CMD_ERROR, so
@@ -226,8 +232,15 @@ typedef struct {
   uint16_t clear_join;         /* of those, lines a JOIN makes ACTIVE */
   uint16_t pass_clear;         /* lines the pending pass zeroes */
   int      pass_completes;     /* the pending pass completes the batch */
+  int      batch_passes;       /* record-updating passes of the batch */
   uint16_t activate_next;      /* lines ACTIVE at the next boundary */
   int      batch_done;         /* the batch is ACTIVE at the next boundary */
+  int      batch_flag;         /* formed at the last boundary, for STATUS */
+
+  /* leave fold */
+  uint16_t fold_set;
+  int      fold_line;          /* line the pending pass folds, -1 if none */
+  uint16_t fold_active;        /* set A latched by that pass */
 
   /* epochs and passes */
   int epoch;                   /* unbounded */
@@ -345,6 +358,8 @@ int  cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
                      int32_t *y_im, uint32_t *data);
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted);
 void cwk_pass_start(cwk_sym_t *sym, uint16_t accepted);
+void cwk_fold_boundary(cwk_sym_t *sym);
+void cwk_line_frozen(int line);
 void cwk_lfsr_pilot(uint32_t *state, int *q_re, int *q_im);
 
 /* Tap and coefficient fields */

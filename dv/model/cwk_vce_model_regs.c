@@ -43,7 +43,10 @@ static int cwk_cmd_legal(int op, int line) {
   int state = cwk_m.line_state[line];
   int idle_or_frozen =
       state == CWK_VCE_LINE_IDLE || state == CWK_VCE_LINE_FROZEN;
-  int clearing = (cwk_m.clear_set >> line) & 1u;
+  /* a cleared JOIN line stays refused until the boundary that activates it */
+  int clearing = ((cwk_m.clear_set | cwk_m.activate_next) >> line) & 1u;
+  int folding = ((cwk_m.fold_set >> line) & 1u) ||
+                (cwk_m.pass_pending && cwk_m.fold_line == line);
 
   if (cwk_cmd_is_mask(op)) {
     return cwk_m.pend_mask_op[line] < 0;
@@ -53,10 +56,10 @@ static int cwk_cmd_legal(int op, int line) {
   }
   switch (op) {
     case CWK_VCE_OP_JOIN:
-      return cwk_m.join_built && idle_or_frozen && !clearing &&
+      return cwk_m.join_built && idle_or_frozen && !clearing && !folding &&
              (cwk_m.ctrl & CWK_VCE_CTRL_FEQ_EN) && !cwk_batch_runs();
     case CWK_VCE_OP_REJOIN:
-      return idle_or_frozen && !clearing && !cwk_batch_runs();
+      return idle_or_frozen && !clearing && !folding && !cwk_batch_runs();
     case CWK_VCE_OP_LEAVE:
       return state == CWK_VCE_LINE_ACTIVE ||
              (CWK_OPEN_LEAVE_FROM_JOINING && state == CWK_VCE_LINE_JOINING);
@@ -125,7 +128,11 @@ static void cwk_boundary_pending(void) {
       case CWK_VCE_OP_JOIN:
         if (cwk_m.join_en) {
           if (!batch_before) {
+            /* A pass still running from before the batch completes
+               nothing and leaves the records empty. */
             memset(cwk_m.join_record, 0, sizeof cwk_m.join_record);
+            cwk_m.batch_passes = 0;
+            cwk_m.pass_completes = 0;
             batch_before = 1;
           }
           cwk_m.line_state[line] = CWK_VCE_LINE_JOINING;
@@ -141,7 +148,7 @@ static void cwk_boundary_pending(void) {
         if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
           cwk_line_departs(line);
         } else {
-          cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+          cwk_line_frozen(line);
         }
         break;
       default:
@@ -270,6 +277,7 @@ static int cwk_is_read_only(uint32_t addr) {
     case CWK_VCE_LINE_MASK:
     case CWK_VCE_LINE_EFFECTIVE:
     case CWK_VCE_LINE_PENDING:
+    case CWK_VCE_LINE_FOLD:
     case CWK_VCE_HOST_STATUS:
     case CWK_VCE_SYMBOL_COUNT:
     case CWK_VCE_MALFORMED_COUNT:
@@ -659,11 +667,10 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       if (cwk_m.host_unconfirmed) {
         *mask &= ~CWK_VCE_STATUS_HOST_BUSY;
       }
-      if (cwk_batch_runs()) {
+      /* The flag holds from its boundary, so the collapse of the last
+         joiner leaves it set until the next boundary. */
+      if (cwk_m.batch_flag) {
         value |= CWK_VCE_STATUS_JOIN_BATCH;
-      }
-      if (cwk_m.collapse_pending) {
-        *mask &= ~CWK_VCE_STATUS_JOIN_BATCH;
       }
       break;
     case CWK_VCE_TONE_COUNT_CUR:
@@ -704,6 +711,10 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
           value |= 1u << line;
         }
       }
+      break;
+    case CWK_VCE_LINE_FOLD:
+      value = cwk_m.fold_set;
+      *mask &= ~(uint32_t)cwk_m.collapse_pending;
       break;
     case CWK_VCE_EVENT_STATUS:
       value = cwk_m.event_status;

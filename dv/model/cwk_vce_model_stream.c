@@ -295,6 +295,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   sym->effective = cwk_m.effective;
   sym->joining = joining & valid;
   sym->batch = joining != 0;
+  cwk_m.batch_flag = sym->batch;
   sym->walsh = (fields->symbol >> cwk_m.sync_log2) & 0xF;
   sym->epoch = cwk_m.epoch;
   sym->pilot_seed = cwk_m.pilot_seed;
@@ -306,6 +307,8 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   sym->collapse_thresh = cwk_m.collapse_thresh;
   sym->collapse_counted =
       (uint16_t)(sym->effective | (sym->sync ? sym->joining : 0u));
+
+  cwk_fold_boundary(sym);
 
   /* sync overrun */
   if (sym->sync) {

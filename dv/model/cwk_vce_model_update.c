@@ -243,7 +243,7 @@ static void cwk_collapse_find(cwk_sym_t *sym) {
       continue;
     }
     if (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE) {
-      cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+      cwk_line_frozen(line);
       cwk_m.event_status |= CWK_VCE_EVENT_LEAVE_DISORDER;
       cwk_m.collapse_pending |= bit;
       sym->collapse_found |= bit;
@@ -341,6 +341,8 @@ int cwk_core_pass_done(void) {
   cwk_m.activate_next |= (uint16_t)(cwk_m.clear_join & cwk_m.pass_clear);
   cwk_m.clear_join &= (uint16_t)~cwk_m.pass_clear;
   cwk_m.pass_clear = 0;
+  cwk_m.fold_line = -1;
+  cwk_m.fold_active = 0;
   return 0;
 }
 
@@ -489,6 +491,17 @@ static void cwk_feq_track(const cwk_sym_t *sym, uint32_t *taps, int tone,
  * Update pass
  * ============================================================================ */
 
+static int cwk_lines_joining(void) {
+  int line;
+
+  for (line = 0; line < cwk_m.num_lines; line++) {
+    if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   cwk_image_t *image = cwk_image_new(sym->epoch + 1, sym->epoch);
   uint16_t rows = (uint16_t)(sym->effective | sym->joining);
@@ -496,7 +509,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   uint16_t clear = cwk_m.pass_clear;
   uint16_t contributing = 0;
   uint16_t completing = 0;
-  uint16_t stale = 0;
+  uint16_t partial = 0;
   uint16_t bit_k = (uint16_t)(1u << sym->walsh);
   int completes = 0;
   int tone;
@@ -508,7 +521,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   }
 
   /* rows of the joining estimator, and whether the batch completes */
-  if (cwk_m.join_en && sym->batch && !sym->malformed) {
+  if (cwk_m.join_en && sym->batch && !sym->malformed && cwk_lines_joining()) {
     completes = 1;
     for (i = 0; i < cwk_m.num_lines; i++) {
       uint16_t record = cwk_m.join_record[i];
@@ -524,11 +537,23 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
         completes = 0;
       }
     }
+
+    /* pass limit of a batch that some row never completes */
+    if (accepted != 0 || CWK_OPEN_CLEAR_PASS_COUNTS_IN_BATCH) {
+      cwk_m.batch_passes++;
+    }
+    if (cwk_m.batch_passes >= CWK_BATCH_PASSES) {
+      completes = 1;
+    }
+
     for (i = 0; completes && i < cwk_m.num_lines; i++) {
       uint16_t record = cwk_m.join_record[i];
 
-      if (!(rows & (1u << i)) && record != 0 && record != 0xFFFFu) {
-        stale |= (uint16_t)(1u << i);
+      if (contributing & (1u << i)) {
+        record |= bit_k;
+      }
+      if (record != 0xFFFFu && ((rows & (1u << i)) || record != 0)) {
+        partial |= (uint16_t)(1u << i);
       }
     }
   }
@@ -550,10 +575,11 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
       }
     }
 
-    /* partial sums of rows that left the batch */
+    /* incomplete rows keep no partial sums */
     for (i = 0; i < cwk_m.num_lines; i++) {
       for (j = 0; j < cwk_m.num_lines; j++) {
-        if (j != i && (stale & (1u << i)) && (sym->joining & (1u << j))) {
+        if (j != i && (partial & (1u << i)) &&
+            ((sym->joining >> i) & 1u || (sym->joining >> j) & 1u)) {
           cwk_word_set(cwk_entry(coef, i, j), i % 4, 0, 0);
         }
       }
@@ -587,4 +613,129 @@ void cwk_pass_start(cwk_sym_t *sym, uint16_t accepted) {
   cwk_m.pass_pending = 1;
   cwk_m.pass_tones = sym->tone_count;
   cwk_pass_run(sym, accepted);
+}
+
+/* ============================================================================
+ * Leave fold
+ * ============================================================================ */
+
+/* An ACTIVE line that goes to FROZEN enters the fold set */
+void cwk_line_frozen(int line) {
+  if (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE) {
+    cwk_m.fold_set |= (uint16_t)(1u << line);
+  }
+  cwk_m.line_state[line] = CWK_VCE_LINE_FROZEN;
+}
+
+/* C_ij <- sat(C_ij - round(C_iL C_Lj, 15 + s), 16) over every pair of A */
+static void cwk_fold_tone(uint32_t *coef, int fold, uint16_t active,
+                          int scale) {
+  int i;
+  int j;
+
+  for (i = 0; i < cwk_m.num_lines; i++) {
+    int through_re;
+    int through_im;
+
+    if (i == fold || !(active & (1u << i))) {
+      continue;
+    }
+    cwk_word_get(cwk_entry(coef, i, fold), i % 4, &through_re, &through_im);
+    for (j = 0; j < cwk_m.num_lines; j++) {
+      uint32_t *word;
+      int onward_re;
+      int onward_im;
+      int c_re;
+      int c_im;
+      int64_t product_re;
+      int64_t product_im;
+
+      if (j == i || j == fold || !(active & (1u << j))) {
+        continue;
+      }
+      cwk_word_get(cwk_entry(coef, fold, j), fold % 4, &onward_re,
+                   &onward_im);
+      product_re = (int64_t)through_re * onward_re -
+                   (int64_t)through_im * onward_im;
+      product_im = (int64_t)through_re * onward_im +
+                   (int64_t)through_im * onward_re;
+      word = cwk_entry(coef, i, j);
+      cwk_word_get(word, i % 4, &c_re, &c_im);
+      cwk_word_set(word, i % 4,
+                   (int)cwk_sat(c_re - cwk_round(product_re, 15 + scale), 16,
+                                NULL),
+                   (int)cwk_sat(c_im - cwk_round(product_im, 15 + scale), 16,
+                                NULL));
+    }
+  }
+}
+
+static int cwk_line_count(uint16_t lines) {
+  int count = 0;
+
+  for (; lines != 0; lines &= (uint16_t)(lines - 1u)) {
+    count++;
+  }
+  return count;
+}
+
+/* Symbol index offsets 8, 16, ... up to the sync period less 8, which is
+   the largest nonzero multiple of 8 below the period */
+static int cwk_fold_boundary_index(int symbol) {
+  int offset = symbol & ((1 << cwk_m.sync_log2) - 1);
+
+  return offset != 0 && offset % 8 == 0;
+}
+
+/* At a fold boundary, after its operations: the fold pass of the lowest line
+   of the fold set, when no pass runs */
+void cwk_fold_boundary(cwk_sym_t *sym) {
+  uint16_t active = 0;
+  cwk_image_t *image;
+  int fold;
+  int line;
+  int tone;
+
+  if (cwk_m.fold_set == 0 || cwk_m.pass_pending ||
+      !cwk_fold_boundary_index(sym->symbol)) {
+    return;
+  }
+  fold = 0;
+  while (!(cwk_m.fold_set & (1u << fold))) {
+    fold++;
+  }
+  for (line = 0; line < cwk_m.num_lines; line++) {
+    if (line != fold && (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE ||
+                         cwk_m.line_state[line] == CWK_VCE_LINE_FROZEN)) {
+      active |= (uint16_t)(1u << line);
+    }
+  }
+
+  /* fewer than two lines left: nothing to fold */
+  if (cwk_line_count(active) < 2) {
+    cwk_m.fold_set &= (uint16_t)~(1u << fold);
+    return;
+  }
+
+  cwk_m.fold_set &= (uint16_t)~(1u << fold);
+  cwk_m.fold_line = fold;
+  cwk_m.fold_active = active;
+  cwk_m.pass_pending = 1;
+  cwk_m.pass_tones = sym->tone_count;
+  cwk_m.pass_clear = 0;
+  cwk_m.pass_completes = 0;
+
+  /* The group scales are taken at the start, where the design reads them
+     tone by tone. The two differ only when TONE_SCALE is written during the
+     pass. Such a write is refused while a line is ACTIVE or JOINING, but a
+     fold over FROZEN lines alone can meet it. */
+  image = cwk_image_new(sym->epoch + 1, sym->epoch);
+  if (image == NULL) {
+    return;
+  }
+  for (tone = 0; tone < sym->tone_count; tone++) {
+    cwk_fold_tone(
+        &image->coef[(uint32_t)tone * (uint32_t)cwk_m.coef_stride * CWK_WORD_U32],
+        fold, active, (int)cwk_tone_scale(tone));
+  }
 }

@@ -96,7 +96,10 @@ static void test_registers(void) {
   CHECK_EQ("STEP_EXP2", reg_read(0x0C8), 0x14141414);
   CHECK_EQ("CLIP_JOIN", reg_read(0x0D8), 0x3FFF);
   CHECK_EQ("GATE", reg_read(0x0DC), 0x410);
-  CHECK_EQ("unmapped read", cwk_model_apb_read(0x03C, &data), 1);
+  CHECK_EQ("unmapped read", cwk_model_apb_read(0x048, &data), 1);
+  CHECK_EQ("LINE_FOLD", cwk_model_apb_read(0x03C, &data), 0);
+  CHECK_EQ("LINE_FOLD reset", data, 0);
+  CHECK_EQ("LINE_FOLD read-only", cwk_model_apb_write(0x03C, 1, 0xF), 1);
   CHECK_EQ("stats gap", cwk_model_apb_read(0x218, &data), 1);
   CHECK_EQ("write RO", cwk_model_apb_write(0x000, 0, 0xF), 1);
   CHECK_EQ("sync period 3", cwk_model_apb_write(0x01C, 3, 0xF), 1);
@@ -878,6 +881,7 @@ int main(void) {
   test_random_framing();
   test_monitor();
   test_join();
+  test_fold();
   test_channel();
   printf("%d checks, %d failed, %d acceptance shortfalls\n", checks, failures,
          shortfalls);

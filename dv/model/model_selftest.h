@@ -151,5 +151,6 @@ extern int shortfalls;
 void test_monitor(void);
 void test_channel(void);
 void test_join(void);
+void test_fold(void);
 
 #endif

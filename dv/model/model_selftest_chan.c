@@ -83,6 +83,11 @@ static void model_setup(int seed, int start_ideal) {
   model_setup_lines(seed, start_ideal, 0, 0xFFFF);
 }
 
+/* Fold passes the model started, each also applied to the double run */
+static int folds_seen;
+static int fold_line_seen;
+static int fold_active_seen;
+
 /* One symbol of channel beats into the model, drained; returns the largest
    distance of an output part from the pilot on a sync symbol */
 static int model_symbol(int symbol) {
@@ -122,6 +127,12 @@ static int model_symbol(int symbol) {
         worst = distance_im > worst ? distance_im : worst;
       }
     }
+  }
+  if (cwk_model_pass_pending() && cwk_model_fold_line() >= 0) {
+    folds_seen++;
+    fold_line_seen = cwk_model_fold_line();
+    fold_active_seen = cwk_model_fold_active();
+    cwk_chan_dbl_fold(fold_line_seen, fold_active_seen);
   }
   if (cwk_model_pass_pending()) {
     cwk_model_pass_done();
@@ -350,7 +361,11 @@ static run_result_t tracking_run(int impulses) {
 
 static void test_chan_tracking(void) {
   double before_leave[RUN_LINES];
+  double before_double[RUN_LINES];
   double worst_change = -100.0;
+  double worst_double = -100.0;
+  int leave_symbol = 16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES);
+  int symbol;
   int round;
   int line;
   run_result_t clean = tracking_run(IMPULSES_NONE);
@@ -397,35 +412,62 @@ static void test_chan_tracking(void) {
   CHECK_EQ("before leave image", cwk_chan_load_model_image(), 1);
   for (line = 0; line < RUN_LINES; line++) {
     before_leave[line] = cwk_chan_line_residual_db(CWK_CHAN_DESIGN, line);
+    before_double[line] = cwk_chan_line_residual_db(CWK_CHAN_DOUBLE, line);
   }
+  folds_seen = 0;
   cwk_chan_set_silent(1 << 3);
-  model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 17);
+  model_symbol(leave_symbol + 17);
   CHECK_EQ("silent line frozen", cwk_model_line_state(3), 3);
   CHECK_EQ("silent line event", reg_read(0x040) & 0x10, 0x10);
   CHECK_EQ("other lines stay", reg_read(0x02C), (int)(0xAAAAAAAAu ^ (1u << 6)));
-  model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES) + 18);
+  CHECK_EQ("silent line in the fold set", reg_read(0x03C), 0x8);
+  CHECK_EQ("no fold before the boundary", folds_seen, 0);
+  model_symbol(leave_symbol + 18);
   CHECK_EQ("silent line masked next", cwk_model_effective(), 0xFFF7);
+
+  /* data symbols up to the fold boundary at offset 8 */
+  for (symbol = leave_symbol + 19; symbol < leave_symbol + 24; symbol++) {
+    model_symbol(symbol);
+  }
+  CHECK_EQ("no fold before the fold boundary", folds_seen, 0);
+  model_symbol(leave_symbol + 24);
+  CHECK_EQ("fold at the fold boundary", folds_seen, 1);
+  CHECK_EQ("fold of the silent line", fold_line_seen, 3);
+  CHECK_EQ("fold over the other lines", fold_active_seen, 0xFFF7);
+  CHECK_EQ("fold set empty", reg_read(0x03C), 0);
 
   /* no other line degrades over the next 16 sync symbols */
   for (round = 1; round <= 16; round++) {
-    model_symbol(16 * (2 * RUN_SEEDING + RUN_JOIN + RUN_UPDATES + 1 + round));
+    symbol = leave_symbol + 16 * (1 + round);
+    cwk_chan_dbl_sync(symbol, 0xFFF7, 0, 0);
+    model_symbol(symbol);
   }
+  CHECK_EQ("one fold only", folds_seen, 1);
+  CHECK_EQ("leave model errors", cwk_model_error_count(), 0);
   CHECK_EQ("after leave image", cwk_chan_load_model_image(), 1);
   cwk_chan_set_effective(0xFFF7);
   for (line = 0; line < RUN_LINES; line++) {
     double change = cwk_chan_line_residual_db(CWK_CHAN_DESIGN, line) -
                     before_leave[line];
+    double change_double = cwk_chan_line_residual_db(CWK_CHAN_DOUBLE, line) -
+                           before_double[line];
 
     if (line != 3 && change > worst_change) {
       worst_change = change;
     }
+    if (line != 3 && change_double > worst_double) {
+      worst_double = change_double;
+    }
   }
   cwk_chan_set_effective(0xFFFF);
   cwk_chan_set_silent(0);
-  printf("disorderly leave: largest change of another line %.2f dB\n",
-         worst_change);
-  CHECK_SHORTFALL("other lines after a disorderly leave, dB", worst_change,
-                  -100.0, 3.0);
+  printf("disorderly leave with the fold: largest change of another line "
+         "%.2f dB, double %.2f dB\n",
+         worst_change, worst_double);
+  CHECK_RANGE("other lines after a disorderly leave, dB", worst_change,
+              -100.0, 3.0);
+  CHECK_RANGE("other lines after a disorderly leave in double, dB",
+              worst_double, -100.0, 3.0);
 }
 
 /* ============================================================================

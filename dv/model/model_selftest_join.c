@@ -12,6 +12,10 @@
 #define OP_LEAVE   0x20000
 #define OP_MASK    0x30000
 
+/* Passes of a batch that update the records, from the joining estimator
+   section of the interface specification */
+#define BOUND_PASSES 48
+
 /* Sync-symbol crosstalk of line i as amplitude x w_m(k) q(t) for Walsh row
    m, which need not be a line, plus a fixed error on every tone */
 static int pattern[JOIN_LINES][16];
@@ -132,6 +136,16 @@ static int command(int op, int lines) {
   return error;
 }
 
+static void join_registers(void) {
+  CHECK_EQ("join period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
+  CHECK_EQ("join tones", cwk_model_apb_write(0x010, join_tones, 0xF), 0);
+  CHECK_EQ("join pilot", cwk_model_apb_write(0x020, 12, 0xF), 0);
+  CHECK_EQ("join seed", cwk_model_apb_write(0x024, 1, 0xF), 0);
+  CHECK_EQ("join collapse", cwk_model_apb_write(0x0E0, 0, 0xF), 0);
+  CHECK_EQ("join feq", cwk_model_apb_write(0x008, 1, 0xF), 0);
+  CHECK_EQ("join scales", cwk_model_apb_write(0x100, 0x702, 0xF), 0);
+}
+
 /* Four lines, unity taps, pilot shift 12, seed 1, group scales 2, 0, 7 */
 static void join_setup(int join_en, int feq_track, int tones, int zero_coef) {
   svBitVecVal unity[4];
@@ -147,13 +161,7 @@ static void join_setup(int join_en, int feq_track, int tones, int zero_coef) {
   silent_lines = 0;
   rotate_tone = -1;
   join_tones = tones;
-  CHECK_EQ("join period", cwk_model_apb_write(0x01C, 4, 0xF), 0);
-  CHECK_EQ("join tones", cwk_model_apb_write(0x010, tones, 0xF), 0);
-  CHECK_EQ("join pilot", cwk_model_apb_write(0x020, 12, 0xF), 0);
-  CHECK_EQ("join seed", cwk_model_apb_write(0x024, 1, 0xF), 0);
-  CHECK_EQ("join collapse", cwk_model_apb_write(0x0E0, 0, 0xF), 0);
-  CHECK_EQ("join feq", cwk_model_apb_write(0x008, 1, 0xF), 0);
-  CHECK_EQ("join scales", cwk_model_apb_write(0x100, 0x702, 0xF), 0);
+  join_registers();
   for (word = 0; word < 4; word++) {
     unity[word] = tap_word(4096, 0, 12);
   }
@@ -222,6 +230,7 @@ static void test_join_estimate(void) {
       CHECK_EQ("cancelled partial", entry(2, 1, 0, 1, 0), 0);
       CHECK_EQ("record after 8", cwk_model_join_record(2), 0xA5A5);
     }
+    CHECK_EQ("estimate batch passes", cwk_model_batch_passes(), n + 1);
     if (n == 15) {
       CHECK_EQ("batch until activation", reg_read(0x02C), 0x52);
       for (g = 0; g < 3; g++) {
@@ -252,6 +261,7 @@ static void test_join_estimate(void) {
   join_symbol(8194, 0);
   CHECK_EQ("next batch runs", cwk_model_batch_runs(), 1);
   CHECK_EQ("records cleared at batch start", cwk_model_join_record(0), 0);
+  CHECK_EQ("count cleared at batch start", cwk_model_batch_passes(), 0);
   CHECK_EQ("estimate model errors", cwk_model_error_count(), 0);
 }
 
@@ -334,9 +344,11 @@ static void test_join_collapse(void) {
   int before;
 
   join_setup(1, 0, 16, 0);
+  CHECK_EQ("flag after reset", reg_read(0x014) & 0x8, 0);
   CHECK_EQ("collapse threshold", cwk_model_apb_write(0x0E0, 0x10000, 0xF), 0);
   CHECK_EQ("collapse rejoin", command(OP_REJOIN, 0x1), 0);
   CHECK_EQ("collapse join", command(OP_JOIN, 0x4), 0);
+  CHECK_EQ("flag before first boundary", reg_read(0x014) & 0x8, 0);
   before = entry(0, 2, 1, 0, 1);
 
   /* silent on a data symbol: joining lines are judged on sync symbols */
@@ -344,6 +356,7 @@ static void test_join_collapse(void) {
   CHECK_EQ("data no pass", join_symbol(1, 0), 0);
   CHECK_EQ("silent data joining", reg_read(0x02C), 0x12);
   CHECK_EQ("silent data uncounted", reg_read(0x250), 0);
+  CHECK_EQ("flag from join boundary", reg_read(0x014) & 0x8, 0x8);
 
   /* silent on a sync symbol: IDLE, cleared by the pass the clear set starts */
   push_pattern(16, 1);
@@ -353,14 +366,39 @@ static void test_join_collapse(void) {
   CHECK_EQ("collapse count", reg_read(0x250), 16);
   CHECK_EQ("no disorder event", reg_read(0x040) & 0x10, 0);
   CHECK_EQ("collapse clear set", cwk_model_clear_set(), 0x4);
-  CHECK_EQ("batch ended", reg_read(0x014) & 0x8, 0);
+  CHECK_EQ("batch ended", cwk_model_batch_runs(), 0);
+  CHECK_EQ("flag held past collapse", reg_read(0x014) & 0x8, 0x8);
   CHECK_EQ("collapse row", entry(2, 0, 1, 1, 0) | entry(2, 1, 1, 1, 1), 0);
   CHECK_EQ("collapse column", entry(0, 2, 1, 1, 1) | entry(3, 2, 1, 1, 0), 0);
   CHECK_EQ("collapse column before", before != 0, 1);
   CHECK_EQ("join while clearing", command(OP_JOIN, 0x4), 1);
   CHECK_EQ("rejoin while clearing", command(OP_REJOIN, 0x4), 1);
   finish_pass();
+  CHECK_EQ("flag held past clear", reg_read(0x014) & 0x8, 0x8);
   CHECK_EQ("join after clear", command(OP_JOIN, 0x4), 0);
+  CHECK_EQ("flag until boundary", reg_read(0x014) & 0x8, 0x8);
+
+  /* the next boundary forms the flag again, here with a JOINING line */
+  silent_lines = 0;
+  join_symbol(2, 0);
+  CHECK_EQ("rejoined batch", reg_read(0x02C), 0x12);
+  CHECK_EQ("flag of rejoined batch", reg_read(0x014) & 0x8, 0x8);
+
+  /* a LEAVE of the last joiner acts before the boundary forms the flag */
+  CHECK_EQ("leave last joiner", command(OP_LEAVE, 0x4), 0);
+  CHECK_EQ("flag before leave boundary", reg_read(0x014) & 0x8, 0x8);
+  join_symbol(3, 0);
+  CHECK_EQ("left joiner idle", reg_read(0x02C), 0x02);
+  CHECK_EQ("flag after leave boundary", reg_read(0x014) & 0x8, 0);
+
+  /* reset clears the flag */
+  CHECK_EQ("clear after leave", join_symbol(32, 1), 1);
+  finish_pass();
+  CHECK_EQ("join again", command(OP_JOIN, 0x4), 0);
+  join_symbol(4, 0);
+  CHECK_EQ("flag before reset", reg_read(0x014) & 0x8, 0x8);
+  cwk_model_reset();
+  CHECK_EQ("flag after mid-run reset", reg_read(0x014) & 0x8, 0);
   CHECK_EQ("collapse model errors", cwk_model_error_count(), 0);
 }
 
@@ -397,6 +435,12 @@ static void test_join_minimal(void) {
   CHECK_EQ("minimal pass still pending", join_symbol(2, 0), 1);
   CHECK_EQ("minimal idle state", reg_read(0x02C), 0x2);
   finish_pass();
+
+  /* cleared but not yet ACTIVE: JOIN and REJOIN still refused */
+  CHECK_EQ("minimal clear set left", cwk_model_clear_set(), 0);
+  CHECK_EQ("minimal rejoin before activation", command(OP_REJOIN, 0x2), 1);
+  CHECK_EQ("minimal join before activation", command(OP_JOIN, 0x2), 1);
+  CHECK_EQ("minimal nothing pending", reg_read(0x038), 0);
   join_symbol(3, 0);
   CHECK_EQ("minimal active", reg_read(0x02C), 0xA);
   CHECK_EQ("minimal join done", reg_read(0x040) & 0x20, 0x20);
@@ -423,6 +467,256 @@ static void test_join_minimal(void) {
   join_symbol(5, 0);
   CHECK_EQ("malformed joined", reg_read(0x02C), 0x2A);
   CHECK_EQ("minimal model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * Pass limit of a batch
+ * ============================================================================ */
+
+/* Line 1 is in service beside the joiners. Its error carries
+   200 (w_0 - w_1), which is 0 on even Walsh indices and 400 on odd ones,
+   over a floor of 10 and the crosstalk 30 w_2 of joiner 2. The odd rows are
+   about 23 dB above the average, so the gate refuses row 1 on every odd
+   index, and the accepted even rows in between keep its run count at 0. */
+static void bound_pattern(void) {
+  pattern[0][2] = 5;
+  pattern[1][0] = 200;
+  pattern[1][1] = -200;
+  pattern[1][2] = 30;
+  pattern[2][0] = 250;
+  pattern[3][0] = 7;
+  fixed_re[1] = 10;
+}
+
+static void push_malformed_sync(int symbol) {
+  svBitVecVal data[4];
+  int tone;
+
+  set_sample(data, 0, 1, 0);
+  set_sample(data, 1, 1, 0);
+  set_sample(data, 2, 1, 0);
+  set_sample(data, 3, 1, 0);
+  for (tone = 0; tone < join_tones; tone++) {
+    if (tone != 1) {
+      push(symbol, 1, 0xF, tone, 0, tone == join_tones - 1, data);
+    }
+  }
+}
+
+static int stat_of(int line, int field) {
+  return reg_read(0x200 + 0x20 * line + field);
+}
+
+/* Lines 0 and 1 in service, lines 2 and 3 join. Rows 0, 2 and 3 complete in
+   the 16th pass, row 1 stops at 0x5555, and the 48th pass ends the batch. */
+static void test_batch_bound(void) {
+  static const int tones[3] = {0, 20, 40};
+  static const int c20[3] = {-8000, -2000, -32768};
+  static const int c30[3] = {-224, -56, -7168};
+  int estimate_02[3];
+  int sync = 0;
+  int tone;
+  int n;
+  int g;
+
+  join_setup(1, 0, 48, 1);
+  bound_pattern();
+  CHECK_EQ("bound rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("bound join", command(OP_JOIN, 0xC), 0);
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("bound seeding", join_symbol(16 * sync, 1), 0);
+  }
+  CHECK_EQ("bound seeding count", cwk_model_batch_passes(), 0);
+
+  for (n = 1; n <= BOUND_PASSES; n++, sync++) {
+    CHECK_EQ("bound pass", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("bound still joining", reg_read(0x02C), 0x5A);
+    CHECK_EQ("bound count", cwk_model_batch_passes(), n);
+    CHECK_EQ("bound completes", cwk_m.pass_completes, n == BOUND_PASSES);
+
+    if (n == 16) {
+      CHECK_EQ("bound record 0", cwk_model_join_record(0), 0xFFFF);
+      CHECK_EQ("bound record 1", cwk_model_join_record(1), 0x5555);
+      CHECK_EQ("bound record 2", cwk_model_join_record(2), 0xFFFF);
+      CHECK_EQ("bound record 3", cwk_model_join_record(3), 0xFFFF);
+      CHECK_RANGE("bound row 1 partial sum", entry(1, 2, 0, 1, 0), 400, 560);
+      for (g = 0; g < 3; g++) {
+        estimate_02[g] = entry(0, 2, tones[g], 1, 0);
+        CHECK_EQ("bound estimate 2,0", entry(2, 0, tones[g], 1, 0), c20[g]);
+        CHECK_EQ("bound estimate 3,0", entry(3, 0, tones[g], 1, 0), c30[g]);
+      }
+      CHECK_RANGE("bound estimate 0,2", estimate_02[0], -200, -120);
+    }
+
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("bound last record 1", cwk_model_join_record(1), 0x5555);
+      for (tone = 0; tone < join_tones; tone++) {
+        CHECK_EQ("bound row 1 zeroed", entry(1, 2, tone, 1, 0) |
+                                           entry(1, 2, tone, 1, 1) |
+                                           entry(1, 3, tone, 1, 0) |
+                                           entry(1, 3, tone, 1, 1),
+                 0);
+      }
+      for (g = 0; g < 3; g++) {
+        CHECK_EQ("bound kept 2,0", entry(2, 0, tones[g], 1, 0), c20[g]);
+        CHECK_EQ("bound kept 3,0", entry(3, 0, tones[g], 1, 0), c30[g]);
+        CHECK_EQ("bound kept 0,2", entry(0, 2, tones[g], 1, 0), estimate_02[g]);
+      }
+    }
+    finish_pass();
+  }
+
+  /* the batch becomes ACTIVE at the next boundary */
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("bound joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("bound join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("bound batch over", cwk_model_batch_runs(), 0);
+  CHECK_EQ("bound effective", cwk_model_effective(), 0xF);
+  CHECK_EQ("bound committed zero", entry(1, 3, 5, 0, 0), 0);
+  CHECK_EQ("bound committed estimate", entry(2, 0, 0, 0, 0), -8000);
+  CHECK_EQ("bound gated line 1", stat_of(1, 0x08), BOUND_PASSES / 2);
+  CHECK_EQ("bound gated line 0", stat_of(0, 0x08), 0);
+  CHECK_EQ("bound gated line 2", stat_of(2, 0x08), 0);
+  CHECK_EQ("bound model errors", cwk_model_error_count(), 0);
+}
+
+/* Batch A of line 2 ends by LEAVE while its pass runs, and batch B of line 3
+   starts before that pass ends. The count restarts with B, the old pass
+   completes nothing, and the malformed clear pass of line 2 is not counted. */
+static void test_batch_bound_restart(void) {
+  int sync = 0;
+  int line;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  bound_pattern();
+  CHECK_EQ("restart rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("restart join 2", command(OP_JOIN, 0x4), 0);
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("restart seeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= 6; n++, sync++) {
+    CHECK_EQ("restart pass", join_symbol(16 * sync, 1), 1);
+    if (n < 6) {
+      finish_pass();
+    }
+  }
+  CHECK_EQ("restart count of A", cwk_model_batch_passes(), 6);
+
+  /* batch A ends, batch B starts, the pass of A still runs */
+  CHECK_EQ("restart leave 2", command(OP_LEAVE, 0x4), 0);
+  CHECK_EQ("restart pass runs", join_symbol(16 * sync + 1, 0), 1);
+  CHECK_EQ("restart A over", reg_read(0x02C), 0x0A);
+  CHECK_EQ("restart clear set", cwk_model_clear_set(), 0x4);
+  CHECK_EQ("restart join 3", command(OP_JOIN, 0x8), 0);
+  CHECK_EQ("restart pass still runs", join_symbol(16 * sync + 2, 0), 1);
+  CHECK_EQ("restart B runs", reg_read(0x02C), 0x4A);
+  CHECK_EQ("restart count of B", cwk_model_batch_passes(), 0);
+  CHECK_EQ("restart old pass completes nothing", cwk_m.pass_completes, 0);
+  finish_pass();
+  for (line = 0; line < JOIN_LINES; line++) {
+    CHECK_EQ("restart records empty", cwk_model_join_record(line), 0);
+  }
+
+  /* the clear of line 2 on a malformed sync symbol */
+  push_malformed_sync(16 * sync);
+  sync++;
+  CHECK_EQ("restart malformed clear pass", cwk_model_pass_pending(), 1);
+  CHECK_EQ("restart malformed drained", drain(), 0);
+  CHECK_EQ("restart malformed not counted", cwk_model_batch_passes(), 0);
+  finish_pass();
+  CHECK_EQ("restart clear set emptied", cwk_model_clear_set(), 0);
+
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("restart reseeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= BOUND_PASSES; n++, sync++) {
+    CHECK_EQ("restart B pass", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("restart B joining", reg_read(0x02C), 0x4A);
+    CHECK_EQ("restart B count", cwk_model_batch_passes(), n);
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("restart B record 1", cwk_model_join_record(1), 0x5555);
+      CHECK_EQ("restart B record 3", cwk_model_join_record(3), 0xFFFF);
+      CHECK_EQ("restart B row 1 zeroed",
+               entry(1, 3, 0, 1, 0) | entry(1, 3, 9, 1, 1), 0);
+      CHECK_EQ("restart B estimate 3,0", entry(3, 0, 0, 1, 0), -224);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("restart B joined", reg_read(0x02C), 0x8A);
+  CHECK_EQ("restart B join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("restart model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * Block reset drops the clear set, the records and pending activations
+ * ============================================================================ */
+
+static void test_join_reset(void) {
+  int line;
+  int n;
+
+  /* with the estimator: a clear pending and a batch under way */
+  join_setup(1, 0, 16, 1);
+  bound_pattern();
+  CHECK_EQ("reset rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("reset join", command(OP_JOIN, 0xC), 0);
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("reset seeding", join_symbol(16 * n, 1), 0);
+  }
+  for (n = 3; n < 7; n++) {
+    CHECK_EQ("reset pass", join_symbol(16 * n, 1), 1);
+    finish_pass();
+  }
+  CHECK_EQ("reset leave 3", command(OP_LEAVE, 0x8), 0);
+  join_symbol(16 * 7 + 1, 0);
+  CHECK_EQ("reset clear pass", join_symbol(16 * 7, 1), 1);
+  CHECK_EQ("reset clear set before", cwk_model_clear_set(), 0x8);
+  CHECK_EQ("reset pass clear before", cwk_m.pass_clear, 0x8);
+  CHECK_EQ("reset count before", cwk_model_batch_passes(), 5);
+  CHECK_EQ("reset record before", cwk_model_join_record(0) != 0, 1);
+
+  cwk_model_reset();
+  CHECK_EQ("reset clear set", cwk_model_clear_set(), 0);
+  CHECK_EQ("reset pass clear", cwk_m.pass_clear, 0);
+  CHECK_EQ("reset clear join", cwk_m.clear_join, 0);
+  CHECK_EQ("reset activation", cwk_m.activate_next, 0);
+  CHECK_EQ("reset batch done", cwk_m.batch_done, 0);
+  CHECK_EQ("reset completes", cwk_m.pass_completes, 0);
+  CHECK_EQ("reset count", cwk_model_batch_passes(), 0);
+  CHECK_EQ("reset no pass", cwk_model_pass_pending(), 0);
+  CHECK_EQ("reset states", reg_read(0x02C), 0);
+  for (line = 0; line < JOIN_LINES; line++) {
+    CHECK_EQ("reset record", cwk_model_join_record(line), 0);
+  }
+
+  /* line 3 may join at once, and a sync symbol with no accepted row starts
+     no pass */
+  join_registers();
+  CHECK_EQ("reset join after", command(OP_JOIN, 0x8), 0);
+  CHECK_EQ("reset data", join_symbol(1, 0), 0);
+  CHECK_EQ("reset joining", reg_read(0x02C), 0x40);
+  CHECK_EQ("reset sync starts no pass", join_symbol(16 * 8, 1), 0);
+  CHECK_EQ("reset estimator model errors", cwk_model_error_count(), 0);
+
+  /* without the estimator: a cleared JOIN waiting for its boundary */
+  join_setup(0, 0, 16, 0);
+  CHECK_EQ("reset minimal join", command(OP_JOIN, 0x2), 0);
+  join_symbol(1, 0);
+  CHECK_EQ("reset minimal clear pass", join_symbol(16, 1), 1);
+  finish_pass();
+  CHECK_EQ("reset minimal activation before", cwk_m.activate_next, 0x2);
+
+  cwk_model_reset();
+  CHECK_EQ("reset minimal activation", cwk_m.activate_next, 0);
+  join_registers();
+  CHECK_EQ("reset minimal events clear", reg_read(0x040) & 0x20, 0);
+  join_symbol(2, 0);
+  CHECK_EQ("reset minimal stays idle", reg_read(0x02C), 0);
+  CHECK_EQ("reset minimal no join done", reg_read(0x040) & 0x20, 0);
+  CHECK_EQ("reset minimal join again", command(OP_JOIN, 0x2), 0);
+  CHECK_EQ("reset minimal model errors", cwk_model_error_count(), 0);
 }
 
 /* ============================================================================
@@ -498,6 +792,9 @@ void test_join(void) {
   test_join_leave();
   test_join_collapse();
   test_join_minimal();
+  test_batch_bound();
+  test_batch_bound_restart();
+  test_join_reset();
   test_feq_track(1);
   test_feq_track(0);
 }

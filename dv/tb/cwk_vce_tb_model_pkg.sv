@@ -180,6 +180,10 @@ package cwk_vce_tb_model_pkg;
     input int overrun
   );
   import "DPI-C" function real cwk_chan_dbl_energy_db(input int line);
+  import "DPI-C" function void cwk_chan_dbl_fold(
+    input int line,
+    input int active_mask
+  );
 
   // --------------------------------------------------------------------------
   // Wrappers for the agents
