@@ -909,6 +909,18 @@ module cwk_vce_formal
     if (!init_q && design_ready) begin
       // pass control
       assert (epoch_q == u_dut.store_ing_epoch);
+
+      // With two lines a fold never has two other lines to fold, so no fold
+      // pass starts and its sweeps and datapath stay idle.
+      assert (!u_dut.u_line_ctrl.fold_start_q);
+      assert (!u_dut.u_updater.fold_q);
+      assert (!u_dut.u_updater.u_seq.coef_sweep_q);
+      assert (!u_dut.u_updater.u_fold.valid_s0);
+      assert (!u_dut.u_updater.u_fold.valid_s1);
+      assert (!u_dut.u_updater.u_fold.valid_s2);
+      assert (!u_dut.u_updater.u_fold.valid_s3);
+      assert (u_dut.u_updater.u_fold.valid_mul == '0);
+      assert (!u_dut.u_updater.u_fold.valid_s6);
       assert (!upd_capture || !upd_active);
       assert (!upd_setup || upd_active);
       assert (!upd_run || upd_active);

@@ -65,9 +65,13 @@ module cwk_vce_formal_sva
   localparam int ENTRIES_MAX = EGR_DEPTH + 1;
   localparam int FLIGHT_MAX = 3;
   localparam int FLIGHT_W = 3;
-  localparam int COMMIT_BOUND = 16;
-  localparam int HOST_BOUND = 64;
-  localparam int WAIT_W = 8;
+  // The progress bounds are those proved at 2 lines and 4 tones. At larger
+  // sizes a wait depends on the source's pacing and on the pass's free read
+  // slots, so there they only catch a commit or host access that never ends.
+  localparam bit PROOF_SIZE = NUM_LINES <= 2 && MAX_TONES <= 4;
+  localparam int COMMIT_BOUND = PROOF_SIZE ? 16 : 4096;
+  localparam int HOST_BOUND = PROOF_SIZE ? 64 : 16384;
+  localparam int WAIT_W = PROOF_SIZE ? 8 : 16;
 
   tuser_out_t out_user;
   logic       in_accept;
