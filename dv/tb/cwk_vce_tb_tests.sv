@@ -554,6 +554,7 @@ module cwk_vce_tb_tests;
   `include "cwk_vce_tb_tests_join.svh"
   `include "cwk_vce_tb_tests_join_cases.svh"
   `include "cwk_vce_tb_tests_cover.svh"
+  `include "cwk_vce_tb_tests_cover2.svh"
 
   // ==========================================================================
   // Dispatch
@@ -637,6 +638,7 @@ module cwk_vce_tb_tests;
         if (!found) dispatch_join(name, found);
         if (!found) dispatch_join_cases(name, found);
         if (!found) dispatch_cover(name, found);
+        if (!found) dispatch_cover2(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

@@ -2,9 +2,367 @@
 // cwk_vce_tb_tests_join.svh : join acceptance tests
 // ============================================================================
 
+// Channel calls that the model package does not import
+import "DPI-C" function void cwk_chan_set_sources(input int line_mask);
+import "DPI-C" function void cwk_chan_set_band_fext(
+  input int  first_tone,
+  input int  tone_count,
+  input real fext_db_min,
+  input real fext_db_max
+);
+import "DPI-C" function void cwk_chan_dbl_clear(input int line_mask);
+
+// ----------------------------------------------------------------------------
+// Settings of the acceptance runs
+// ----------------------------------------------------------------------------
+localparam int JOIN_TONES = 64;
+localparam int WALSH_PERIOD = 16;
+localparam int JOIN_UPDATES = 64;
+localparam int BATCH_PASS_LIMIT = 48;
+localparam int JOIN_SYNC_LIMIT = SEEDING_SYNCS + BATCH_PASS_LIMIT + 2;
+localparam int BAND_FIRST_TONE = 32;
+localparam int BAND_TONES = 32;
+localparam real BAND_FEXT_MIN_DB = -50.0;
+localparam real BAND_FEXT_MAX_DB = -45.0;
+localparam logic [31:0] SCALES_SPLIT = 32'h0000_7744;
+localparam logic [31:0] SCALES_FLAT = 32'h0000_4444;
+localparam line_set_t JOINERS_BESIDE = line_set_t'(3 << (NUM_LINES - 2));
+
+logic [31:0] join_scales = '0;
+
+typedef struct {
+  int  join_syncs;
+  int  gated_rows;
+  bit  join_done;
+  real estimate_mean;
+  real estimate_double;
+  real service_before;
+  real service_worst;
+  real service_last;
+  real share;
+  real mean;
+  real share_double;
+  real mean_double;
+} join_result_t;
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+function automatic int unsigned join_scale(input int unsigned tone);
+  return (tone < 128) ? int'((join_scales >> (4 * (tone / 16))) & 32'h7) : 0;
+endfunction
+
+function automatic line_set_t model_joining();
+  line_set_t lines;
+  lines = '0;
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (cwk_model_line_state(line) == int'(LINE_JOINING)) lines[line] = 1'b1;
+  end
+  return lines;
+endfunction
+
+function automatic bit lines_in_state(input logic [31:0] states, input line_set_t lines,
+                                      input line_state_e state);
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (lines[line] && states[2*line+:2] != state) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic logic [DATA_W-1:0] join_coef_word(
+    input int unsigned tone, input int unsigned word_index, input bit ideal);
+  logic        [DATA_W-1:0] word;
+  int unsigned              row;
+  int unsigned              column;
+  word = '0;
+  for (int k = 0; k < NUM_LANES; k++) begin
+    pair_of_slot(word_index, k, row, column);
+    if (ideal && row < NUM_LINES && column < NUM_LINES) begin
+      word[32*k+:32] =
+          32'(cwk_chan_ideal_coef(int'(row), int'(column), int'(tone), int'(join_scale(tone))));
+    end
+  end
+  return word;
+endfunction
+
+// Entries of the RAM whose row or column is in lines and that are not zero
+function automatic int unsigned uncleared_entries(input line_set_t lines);
+  logic        [DATA_W-1:0] word;
+  int unsigned              row;
+  int unsigned              column;
+  int unsigned              count;
+  count = 0;
+  for (int unsigned t = 0; t < chan_tones; t++) begin
+    for (int unsigned w = 0; w < COEF_WORDS; w++) begin
+      word = tb.u_coef_ram.peek(t * COEF_STRIDE + w);
+      for (int k = 0; k < NUM_LANES; k++) begin
+        pair_of_slot(w, k, row, column);
+        if (row < NUM_LINES && column < NUM_LINES && (lines[row] || lines[column]) &&
+            word[32*k+:32] !== '0) begin
+          count++;
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Set-up, sync symbols and measures
+// ----------------------------------------------------------------------------
+// With lines in service, every pair starts from the ideal coefficients, as
+// the double run does. Otherwise every line is IDLE with zero coefficients.
+task automatic join_bring_up(input int unsigned channel_seed, input real fext_min,
+                             input real fext_max, input logic [31:0] scales, input bit split_band,
+                             input line_set_t service);
+  logic [DATA_W-1:0] word;
+  cwk_model_set_join_built(1);
+  chan_tones  = JOIN_TONES;
+  join_scales = scales;
+  set_sync_log2(4);
+  next_symbol = 17;
+  set_tone_count(JOIN_TONES);
+  for (int r = 0; r < NUM_STEP_EXP_REGS; r++) begin
+    reg_write(REG_STEP_EXP0 + 12'(4 * r), CHAN_STEP_EXP);
+  end
+  reg_write(REG_TONE_SCALE0, scales);
+  if (last_slverr) fail("TONE_SCALE0 write refused with every line IDLE");
+
+  cwk_chan_init(int'(channel_seed), NUM_LINES, JOIN_TONES, fext_min, fext_max, CHAN_NOISE_DB,
+                CHAN_AMPLITUDE);
+  if (split_band) begin
+    cwk_chan_set_band_fext(BAND_FIRST_TONE, BAND_TONES, BAND_FEXT_MIN_DB, BAND_FEXT_MAX_DB);
+  end
+  cwk_chan_set_pilot(int'(pilot_seed), int'(pilot_shift), int'(sync_log2));
+
+  for (int unsigned t = 0; t < JOIN_TONES; t++) begin
+    for (int unsigned b = 0; b < NUM_BEATS; b++) begin
+      word = chan_tap_word(t, b);
+      tb.u_tap_ram.poke(t * 4 + b, word);
+      cwk_model_ram_write(MODEL_RAM_TAP, int'(t * 4 + b), word);
+    end
+    for (int unsigned w = 0; w < COEF_WORDS; w++) begin
+      word = join_coef_word(t, w, service != '0);
+      tb.u_coef_ram.poke(t * COEF_STRIDE + w, word);
+      cwk_model_ram_write(MODEL_RAM_COEF, int'(t * COEF_STRIDE + w), word);
+    end
+  end
+
+  set_feq(1'b1);
+  if (service != '0) line_cmd(CMD_REJOIN, service);
+  cwk_chan_dbl_config_from_model();
+  if (service != '0) begin
+    cwk_chan_dbl_reset(CHAN_IDEAL);
+  end else begin
+    chan_load_design();
+    cwk_chan_dbl_reset(CHAN_DESIGN);
+  end
+endtask
+
+// One sync symbol into the design and the double run, with the sets the
+// model formed at its boundary
+task automatic join_sync();
+  int unsigned symbol;
+  line_set_t   effective;
+  line_set_t   joining;
+  symbol = sync_symbol();
+  send_chan_symbol(symbol);
+  wait_traffic();
+  effective = line_set_t'(cwk_model_effective());
+  joining   = model_joining();
+  wait_pass_done(PASS_BOUND);
+  void'(cwk_chan_dbl_sync(int'(symbol), int'(effective), int'(joining), 0));
+endtask
+
+// Mean residual among the lines of service, from those lines only
+task automatic service_residual(input line_set_t service, output real mean);
+  chan_load_design();
+  cwk_chan_set_effective(int'(service));
+  cwk_chan_set_sources(int'(service));
+  mean = cwk_chan_mean_residual_db(CHAN_DESIGN);
+  cwk_chan_set_sources(int'(ALL_LINES));
+  cwk_chan_set_effective(int'(ALL_LINES));
+endtask
+
+// ----------------------------------------------------------------------------
+// Join run
+// ----------------------------------------------------------------------------
+// The lines of joiners join beside the others. In-service lines first track
+// while the joiners are silent. Without the joining estimator the batch is a
+// row clear, so the lines become ACTIVE one sync symbol after the JOIN.
+task automatic join_run(input int unsigned channel_seed, input real fext_min, input real fext_max,
+                        input logic [31:0] scales, input bit split_band, input line_set_t joiners,
+                        output join_result_t result);
+  line_set_t          service;
+  line_set_t          effective;
+  logic        [31:0] value;
+  int                 round;
+  int unsigned        nonzero;
+  real                level;
+  real                unused_share;
+
+  service                = ALL_LINES & ~joiners;
+  result                 = '{default: 0};
+  result.join_syncs      = -1;
+  result.estimate_mean   = 0.0;
+  result.estimate_double = 0.0;
+  result.service_worst   = -400.0;
+  join_bring_up(channel_seed, fext_min, fext_max, scales, split_band, service);
+
+  // in-service lines settle while the joiners are silent
+  if (service != '0) begin
+    cwk_chan_set_silent(int'(joiners));
+    for (int i = 0; i < SEEDING_SYNCS + WALSH_PERIOD; i++) join_sync();
+    service_residual(service, result.service_before);
+    cwk_chan_set_silent(0);
+  end
+
+  // the batch, until LINE_STATE shows the joiners ACTIVE
+  reg_write(REG_EVENT_STATUS, 32'hFF);
+  line_cmd(CMD_JOIN, joiners);
+  if (last_slverr) fail("LINE_CMD JOIN answered with PSLVERR");
+  reg_read(REG_EVENT_STATUS, value);
+  if (value[EVENT_CMD_ERROR]) fail("JOIN refused with CMD_ERROR");
+
+  for (round = 1; round <= JOIN_SYNC_LIMIT; round++) begin
+    join_sync();
+    reg_read(REG_LINE_STATE, value);
+    if (lines_in_state(value, joiners, LINE_ACTIVE)) begin
+      result.join_syncs = round - 1;
+      break;
+    end
+    reg_read(REG_EVENT_STATUS, value);
+    if (value[EVENT_JOIN_DONE]) fail($sformatf("JOIN_DONE raised in batch round %0d", round));
+
+    if (!JOIN_EN && round == 1) begin
+      cwk_chan_dbl_clear(int'(joiners));
+      nonzero = uncleared_entries(joiners);
+      if (nonzero != 0) begin
+        fail($sformatf("%0d entries of the joiners' rows and columns not cleared", nonzero));
+      end
+    end
+    if (service != '0) begin
+      service_residual(service, level);
+      result.service_last = level;
+      if (level > result.service_worst) result.service_worst = level;
+    end
+    chan_measure(ALL_LINES, unused_share, result.estimate_mean);
+    result.estimate_double = cwk_chan_mean_residual_db(CHAN_DOUBLE);
+  end
+  reg_read(REG_EVENT_STATUS, value);
+  result.join_done = value[EVENT_JOIN_DONE];
+
+  // gate counts of the batch, which decide its expected length
+  result.gated_rows = 0;
+  for (int line = 0; line < NUM_LINES; line++) begin
+    logic [31:0] gated;
+    logic [31:0] accepted;
+    reg_read(REG_LINE_STATS + 12'(32 * line + STAT_GATED_COUNT), gated);
+    reg_read(REG_LINE_STATS + 12'(32 * line + STAT_ACCEPTED_COUNT), accepted);
+    result.gated_rows += int'(gated);
+    if (gated != 0 || result.join_syncs < 0) begin
+      $display("line %0d after the batch: GATED_COUNT %0d ACCEPTED_COUNT %0d", line, gated,
+               accepted);
+    end
+  end
+
+  // seeding after the sets change, then the tracking updates
+  for (int i = 1; i < SEEDING_SYNCS + JOIN_UPDATES; i++) join_sync();
+
+  // Measured on the set in force, so lines that never joined count with
+  // their crosstalk uncancelled
+  reg_read(REG_LINE_EFFECTIVE, value);
+  effective = line_set_t'(value);
+  if (effective != ALL_LINES) begin
+    fail($sformatf("LINE_EFFECTIVE 0x%04h at the end, every line expected", value[15:0]));
+  end
+  chan_measure(effective, result.share, result.mean);
+  result.share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
+  result.mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
+  check_coef_image(JOIN_TONES);
+  check_tap_image(JOIN_TONES);
+endtask
+
+// Checks and the result line common to the three runs
+task automatic join_report(input string name, input join_result_t result, input bit beside);
+  int expected_syncs;
+  expected_syncs = JOIN_EN ? SEEDING_SYNCS + WALSH_PERIOD : 1;
+
+  $display(
+      "RESULT %s joining_estimator=%0d join_syncs=%0d expected_syncs=%0d gated_rows=%0d join_done=%0d estimate_mean_db=%0.2f estimate_double_db=%0.2f updates=%0d share_45db=%0.3f mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
+      name, JOIN_EN, result.join_syncs, expected_syncs, result.gated_rows, result.join_done,
+      result.estimate_mean,
+      result.estimate_double, JOIN_UPDATES, result.share, result.mean, result.share_double,
+      result.mean_double, result.mean - result.mean_double, MATCH_DB, TARGET_SHARE);
+  if (beside) begin
+    $display(
+        "RESULT %s service_before_db=%0.2f service_worst_during_db=%0.2f service_last_during_db=%0.2f rise_db=%0.2f limit_db=%0.1f",
+        name, result.service_before, result.service_worst, result.service_last,
+        result.service_worst - result.service_before, MATCH_DB);
+  end
+
+  if (result.join_syncs < 0) begin
+    fail($sformatf("joiners not ACTIVE after %0d sync symbols", JOIN_SYNC_LIMIT));
+  end else begin
+    // A batch with a gated row may run on to its pass limit
+    if (result.gated_rows == 0 && result.join_syncs != expected_syncs) begin
+      fail($sformatf("batch took %0d sync symbols, not %0d", result.join_syncs, expected_syncs));
+    end
+    if (result.join_syncs > SEEDING_SYNCS + BATCH_PASS_LIMIT) begin
+      fail($sformatf("batch took %0d sync symbols, over its limit of %0d passes",
+                     result.join_syncs, BATCH_PASS_LIMIT));
+    end
+    if (!result.join_done) fail("JOIN_DONE not raised when the batch became ACTIVE");
+  end
+
+  if (result.mean - result.mean_double > MATCH_DB || result.mean_double - result.mean > MATCH_DB) begin
+    fail("mean residual after the updates more than 1 dB from the double-precision run");
+  end
+  if (beside && (result.service_worst - result.service_before > MATCH_DB)) begin
+    fail("in-service residual rose more than 1 dB during the join");
+  end
+
+  // The minimal build forms no join estimate and tracks from zero, so the
+  // share target and the estimate match are checked in the default build only.
+  if (!JOIN_EN) return;
+  if (result.share < TARGET_SHARE) fail("under 95 % of pairs at -45 dB after the join and updates");
+  if (result.join_syncs < 0) begin
+    fail("no join estimate to compare with the double-precision run");
+  end else if (result.estimate_mean - result.estimate_double > MATCH_DB ||
+               result.estimate_double - result.estimate_mean > MATCH_DB) begin
+    fail("mean residual of the join estimate more than 1 dB from the double-precision run");
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+// Every line joins from zero, tones 0 to 31 at scale 4 and tones 32 to 63
+// at scale 7 with weaker couplings
+task automatic test_join_accept_scales();
+  join_result_t result;
+  join_run(seed + 400, -45.0, -25.0, SCALES_SPLIT, 1'b1, ALL_LINES, result);
+  join_report("join_accept_scales", result, 1'b0);
+endtask
+
+task automatic test_join_beside();
+  join_result_t result;
+  join_run(seed + 500, -45.0, -25.0, SCALES_FLAT, 1'b0, JOINERS_BESIDE, result);
+  join_report("join_beside", result, 1'b1);
+endtask
+
+task automatic test_join_strong();
+  join_result_t result;
+  join_run(seed + 500, -25.0, -25.0, SCALES_FLAT, 1'b0, JOINERS_BESIDE, result);
+  join_report("join_strong", result, 1'b1);
+endtask
+
 task automatic dispatch_join(input string name, output bit found);
   found = 1'b1;
   case (name)
-    default: found = 1'b0;
+    "join_accept_scales": test_join_accept_scales();
+    "join_beside":        test_join_beside();
+    "join_strong":        test_join_strong();
+    default:              found = 1'b0;
   endcase
 endtask

@@ -17,6 +17,7 @@ localparam real IMPULSE_ABOVE_DB = 20.0;
 localparam int CHAN_STEP_EXP = 32'h0707_0707;
 localparam int PASS_BOUND = 400_000;
 localparam int SEEDING_SYNCS = 3;
+localparam int FOLD_OFFSET = 8;
 
 int unsigned chan_tones;
 
@@ -631,6 +632,17 @@ task automatic test_robust();
   $display("RESULT leave_masked_after_symbols=%0d limit=2", masked_after);
   if (masked_after < 0 || masked_after > 2)
     fail("the leaving line was not masked within 2 symbols");
+
+  // data symbols through the next fold boundary, where the fold pass of the
+  // leaving line starts
+  while ((next_symbol & ((1 << sync_log2) - 1)) <= FOLD_OFFSET) begin
+    send_chan_symbol(data_symbol());
+  end
+  wait_traffic();
+  reg_read(REG_LINE_FOLD, value);
+  if (cwk_model_pass_pending() == 0) fail("no fold pass started at the fold boundary");
+  wait_pass_done(PASS_BOUND);
+  reg_read(REG_LINE_FOLD, value);
 
   for (int i = 0; i < 16; i++) chan_sync(1'b0);
   chan_load_design();
