@@ -4,10 +4,9 @@
 # ============================================================================
 # Usage: summary.sh KNOWN_ISSUES RESULTS ID:LOG...
 # A unit log passes on exit status 0, a test log when it also holds its
-# pass line and no error. A
-# failing test is known when a line of the known-issues file matches its id
-# and every error line of its log matches that line's signature, after the
-# test ran to its own verdict. Known
+# pass line and no error. A failing test is known when a line of the
+# known-issues file matches its id and every error line of its log matches
+# that line's signature, after the test ran to its own verdict. Known
 # failures are counted as failed but leave the exit status at 0.
 set -uo pipefail
 
@@ -20,15 +19,23 @@ passed=0
 failed=0
 unexpected=0
 
+# Field without its surrounding blanks, taken literally
+trim() {
+  local text=$1
+  text=${text#"${text%%[![:space:]]*}"}
+  text=${text%"${text##*[![:space:]]}"}
+  printf '%s' "$text"
+}
+
 # Prints the reason when a known issue covers this failure
 known_reason() {
   local id=$1 log=$2 line pattern signature reason errors
   while IFS= read -r line; do
     [[ -z "${line// /}" || "$line" == \#* || "$line" != *" :: "*" :: "* ]] && continue
-    pattern=$(echo "${line%% :: *}" | xargs)
+    pattern=$(trim "${line%% :: *}")
     line=${line#* :: }
-    signature=$(echo "${line%% :: *}" | xargs)
-    reason=$(echo "${line#* :: }" | xargs)
+    signature=$(trim "${line%% :: *}")
+    reason=$(trim "${line#* :: }")
     # shellcheck disable=SC2053
     [[ "$id" == $pattern ]] || continue
     if [[ "$signature" == "*" ]]; then
