@@ -58,7 +58,7 @@ coverage-runs: $(COV_LOGS)
 # ============================================================================
 # Runs that pass, or fail only as the known-issues list says, are merged.
 # The target fails under COV_MIN percent of lines or branches of rtl/, or
-# when a cover point of the test plan is never hit.
+# when a cover point of the test plan is never hit and not listed as known.
 coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(NPROC) coverage-runs || true
 	@mkdir -p $(COV_REPORT_DIR)
@@ -69,7 +69,8 @@ coverage:
 	@rc=0; \
 	python3 $(COV_SCRIPT) --runs $(COV_REPORT_DIR)/runs.txt --logs $(COV_LOG_DIR) \
 	  --data $(COV_DATA_DIR) --exclusions $(COV_EXCLUSIONS) \
-	  --cover-source dv/coverage/cwk_vce_cover.sv --min $(COV_MIN) --out $(COV_REPORT_DIR) \
+	  --cover-source dv/coverage/cwk_vce_cover.sv --known $(KNOWN_ISSUES) --min $(COV_MIN) \
+	  --out $(COV_REPORT_DIR) \
 	  || rc=$$?; \
 	verilator_coverage --write $(COV_REPORT_DIR)/merged.dat \
 	  $$(cat $(COV_REPORT_DIR)/merged_inputs.txt) > $(COV_REPORT_DIR)/merge.log 2>&1 \

@@ -8,7 +8,10 @@ A run counts when the test summary marks it PASS or KNOWN. A line or branch
 point of rtl/*.sv is hit when any instance in any counted run hit it. The
 script exits 1 when a run produced no verdict or no coverage file, when an
 exclusion has no reason, when lines or branches fall under the minimum, or
-when a cover point of the cover module was never hit.
+when a cover point of the cover module was never hit. A cover point that the
+known-issues list names as cover.LABEL, with its reason, is reported as known
+and does not fail the target, as a known test failure does not fail the test
+target.
 """
 
 import argparse
@@ -123,6 +126,18 @@ def cover_labels(path):
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
+def read_known_points(path):
+    """Returns {label: reason} for the known-issues lines named cover.LABEL."""
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            fields = [field.strip() for field in line.split(" :: ")]
+            if line.startswith("#") or len(fields) < 3 or not fields[0].startswith("cover."):
+                continue
+            known[fields[0][len("cover."):]] = fields[2]
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -134,6 +149,7 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
+    parser.add_argument("--known", required=True)
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -253,17 +269,26 @@ def main():
                    for (source, label), count in sorted(users.items())
                    if os.path.basename(source) != cover_name]
 
+    known = read_known_points(args.known)
     report.append(f"cover points hit: {len(labels) - len(unhit)} of {len(labels)}")
     for label in unhit:
-        report.append(f"  never hit: {label}")
+        if label in known:
+            report.append(f"  never hit, known: {label} ({known[label]})")
+        else:
+            report.append(f"  never hit: {label}")
+    for label in sorted(set(known) - set(unhit)):
+        report.append(f"  known-issues line for a point that is hit or absent: {label}")
+    unknown = [label for label in unhit if label not in known]
 
     # verdict
     if line_pct < args.min:
         failures.append(f"line coverage {line_pct:.1f} % under {args.min:.0f} %")
     if branch_pct < args.min:
         failures.append(f"branch coverage {branch_pct:.1f} % under {args.min:.0f} %")
-    if unhit:
-        failures.append(f"{len(unhit)} cover points never hit")
+    if unknown:
+        failures.append(f"{len(unknown)} cover points never hit and not listed as known")
+    if set(known) - set(unhit):
+        failures.append("a known-issues line names a cover point that is hit or absent")
 
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")

@@ -11,19 +11,19 @@
 // LOW_MAPPED and LOW_READ_ONLY call, so it runs at elaboration and never in
 // simulation.
 // text: function automatic logic [LOW_WORDS-1:0] low_map
-coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 287-330
+coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 284-328
 
 // Ops above UNMASK are refused with PSLVERR by the register unit and never
 // reach the line controller (checker assertion a_cmd_op_known), so the
 // default item of the command check cannot be reached.
 // text: default:              return 1'b1;
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 170
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 242
 
 // Same reason for the default item of the pending-operation update.
 // text: default: begin
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 240-241
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 313-314
 
 // The host access state is reset to IDLE and only loaded with its three
 // named states, so the default item of its update cannot be reached.
 // text: default:   state_q <= HOST_IDLE;
-coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 253
+coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 256
