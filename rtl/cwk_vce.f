@@ -29,6 +29,7 @@ rtl/cwk_vce_store_flight.sv
 rtl/cwk_vce_store_host.sv
 rtl/cwk_vce_upd_commit.sv
 rtl/cwk_vce_upd_feq.sv
+rtl/cwk_vce_upd_word_pos.sv
 rtl/cwk_vce_upd_fold.sv
 rtl/cwk_vce_upd_lms.sv
 rtl/cwk_vce_upd_seq.sv

@@ -5,25 +5,25 @@
 module cwk_vce_upd_fold
   import cwk_vce_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // pass parameters
-  input logic                      ctl_fold_start,
-  input logic         [LINE_W-1:0] ctl_fold_line,
-  input line_set_t                 ctl_fold_active,
-  input scale_table_t              scales,
+    // pass parameters
+    input logic                      ctl_fold_start,
+    input logic         [LINE_W-1:0] ctl_fold_line,
+    input line_set_t                 ctl_fold_active,
+    input scale_table_t              scales,
 
-  // read data
-  input logic              store_upd_coef_rd_valid,
-  input logic [DATA_W-1:0] ram_upd_coef,
+    // read data
+    input logic              store_upd_coef_rd_valid,
+    input logic [DATA_W-1:0] ram_upd_coef,
 
-  // results
-  output logic                          fold_cmt_valid,
-  output logic                          fold_cmt_slot,
-  output logic       [LANE_CYCLE_W-1:0] fold_cmt_word_index,
-  output logic                          fold_cmt_last,
-  output coef_word_t                    fold_cmt_word
+    // results
+    output logic                          fold_cmt_valid,
+    output logic                          fold_cmt_slot,
+    output logic       [LANE_CYCLE_W-1:0] fold_cmt_word_index,
+    output logic                          fold_cmt_last,
+    output coef_word_t                    fold_cmt_word
 );
 
   localparam int CYCLE_W = (PAIRS_PER_BEAT > 1) ? $clog2(PAIRS_PER_BEAT) : 1;
@@ -37,8 +37,6 @@ module cwk_vce_upd_fold
   localparam line_set_t BUILT_LINES = line_set_t'((1 << NUM_LINES) - 1);
 
   localparam logic [LANE_CYCLE_W-1:0] LAST_WORD = LANE_CYCLE_W'(COEF_WORDS - 1);
-  localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(PAIRS_PER_BEAT - 1);
-  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_BEATS - 1);
 
   typedef struct packed {
     logic                    slot;
@@ -49,24 +47,16 @@ module cwk_vce_upd_fold
   // ==========================================================================
   // Stage 0: word capture and position
   // ==========================================================================
-  // The counters name the word in stage 0 and advance on the registered
-  // valid, as in the tracking datapath. Each tone arrives twice, the capture
-  // sweep first.
-  logic                           valid_s0;
-  coef_word_t                     coef_s0;
-  scale_t                         scale_s0;
+  // Each tone arrives twice, the capture sweep first.
+  logic                          valid_s0;
+  coef_word_t                    coef_s0;
+  scale_t                        scale_s0;
 
-  logic       [       TONE_W-1:0] rx_tone_q;
-  logic       [ LANE_CYCLE_W-1:0] rx_word_q;
-  logic                           rx_sweep_q;
-  logic       [      GROUP_W-1:0] rx_beat_q;
-  logic       [      CYCLE_W-1:0] rx_cycle_q;
-  logic       [       TONE_W-1:0] rx_tone_d;
-  logic       [ LANE_CYCLE_W-1:0] rx_word_d;
-  logic                           rx_sweep_d;
-  logic       [      GROUP_W-1:0] rx_beat_d;
-  logic       [      CYCLE_W-1:0] rx_cycle_d;
-  logic       [SCALE_GROUP_W-1:0] rx_scale_group;
+  logic                          rx_slot_q;
+  logic       [LANE_CYCLE_W-1:0] rx_word_q;
+  logic                          rx_sweep_q;
+  logic       [     GROUP_W-1:0] rx_beat_q;
+  logic       [     CYCLE_W-1:0] rx_cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,58 +72,22 @@ module cwk_vce_upd_fold
     end
   end
 
-  always_comb begin
-    rx_tone_d  = rx_tone_q;
-    rx_word_d  = rx_word_q;
-    rx_sweep_d = rx_sweep_q;
-    rx_beat_d  = rx_beat_q;
-    rx_cycle_d = rx_cycle_q;
-    if (ctl_fold_start) begin
-      rx_tone_d  = '0;
-      rx_word_d  = '0;
-      rx_sweep_d = 1'b0;
-      rx_beat_d  = '0;
-      rx_cycle_d = '0;
-    end else if (valid_s0) begin
-      if (rx_word_q == LAST_WORD) begin
-        rx_word_d  = '0;
-        rx_sweep_d = !rx_sweep_q;
-        rx_tone_d  = rx_sweep_q ? rx_tone_q + TONE_W'(1) : rx_tone_q;
-      end else begin
-        rx_word_d = rx_word_q + LANE_CYCLE_W'(1);
-      end
-      if (rx_cycle_q == LAST_CYCLE) begin
-        rx_cycle_d = '0;
-        rx_beat_d  = (rx_beat_q == LAST_GROUP) ? '0 : rx_beat_q + GROUP_W'(1);
-      end else begin
-        rx_cycle_d = rx_cycle_q + CYCLE_W'(1);
-      end
-    end
-  end
-
-  if (TONE_W > SCALE_TONES_LOG2) begin : g_scale_group
-    assign rx_scale_group = rx_tone_d[TONE_W-1:SCALE_TONES_LOG2];
-  end else begin : g_scale_single
-    assign rx_scale_group = '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_tone_q  <= '0;
-      rx_word_q  <= '0;
-      rx_sweep_q <= 1'b0;
-      rx_beat_q  <= '0;
-      rx_cycle_q <= '0;
-      scale_s0   <= '0;
-    end else begin
-      rx_tone_q  <= rx_tone_d;
-      rx_word_q  <= rx_word_d;
-      rx_sweep_q <= rx_sweep_d;
-      rx_beat_q  <= rx_beat_d;
-      rx_cycle_q <= rx_cycle_d;
-      scale_s0   <= scales[rx_scale_group];
-    end
-  end
+  cwk_vce_upd_word_pos #(
+      .SWEEPS (2),
+      .CYCLE_W(CYCLE_W)
+  ) u_position (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (ctl_fold_start),
+      .advance(valid_s0),
+      .scales (scales),
+      .slot   (rx_slot_q),
+      .word   (rx_word_q),
+      .sweep  (rx_sweep_q),
+      .beat   (rx_beat_q),
+      .cycle  (rx_cycle_q),
+      .scale  (scale_s0)
+  );
 
   // ==========================================================================
   // Stage 1: pair of each lane
@@ -160,7 +114,7 @@ module cwk_vce_upd_fold
   always_ff @(posedge clk) begin
     if (valid_s0) begin
       sweep_s1           <= rx_sweep_q;
-      meta_s1.slot       <= rx_tone_q[0];
+      meta_s1.slot       <= rx_slot_q;
       meta_s1.word_index <= rx_word_q;
       meta_s1.last       <= rx_word_q == LAST_WORD;
       coef_s1            <= coef_s0;
@@ -171,16 +125,12 @@ module cwk_vce_upd_fold
   // Lane cycle c of beat b skips the lane's diagonal pair 4b+k. Slots of lines
   // outside the build are neither captured nor folded.
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_pair
-    logic [LINE_W-1:0] diagonal;
-    logic [LINE_W-1:0] cycle_wide;
     logic [LINE_W-1:0] pair;
     logic [LINE_W-1:0] out_line;
     logic [LINE_W-1:0] in_line;
     logic              pair_built;
 
-    assign diagonal   = {rx_beat_q, 2'(lane)};
-    assign cycle_wide = LINE_W'(rx_cycle_q);
-    assign pair       = (cycle_wide < diagonal) ? cycle_wide : cycle_wide + LINE_W'(1);
+    assign pair       = LINE_W'(pair_index(32'(rx_beat_q), lane, 32'(rx_cycle_q)));
     assign out_line   = {pair[3:2], 2'(lane)};
     assign in_line    = {rx_beat_q, pair[1:0]};
     assign pair_built = BUILT_LINES[out_line] && BUILT_LINES[in_line];
@@ -325,17 +275,17 @@ module cwk_vce_upd_fold
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_mul
     cwk_cmul #(
-      .A_W(COEF_W),
-      .B_W(NEG_W)
+        .A_W(COEF_W),
+        .B_W(NEG_W)
     ) u_cmul (
-      .clk (clk),
-      .en  (valid_s3),
-      .a_re(column_s3[lane].re),
-      .a_im(column_s3[lane].im),
-      .b_re(row_neg_s3[lane][0]),
-      .b_im(row_neg_s3[lane][1]),
-      .p_re(product_re[lane]),
-      .p_im(product_im[lane])
+        .clk (clk),
+        .en  (valid_s3),
+        .a_re(column_s3[lane].re),
+        .a_im(column_s3[lane].im),
+        .b_re(row_neg_s3[lane][0]),
+        .b_im(row_neg_s3[lane][1]),
+        .p_re(product_re[lane]),
+        .p_im(product_im[lane])
     );
   end
 
@@ -369,29 +319,29 @@ module cwk_vce_upd_fold
     logic                     saturated_im;
 
     cwk_round_sat #(
-      .IN_W   (PROD_W),
-      .SHIFT_W(SHIFT_W),
-      .ADD_W  (COEF_W),
-      .OUT_W  (COEF_W)
+        .IN_W   (PROD_W),
+        .SHIFT_W(SHIFT_W),
+        .ADD_W  (COEF_W),
+        .OUT_W  (COEF_W)
     ) u_round_re (
-      .value    (product_re[lane]),
-      .shift    (shift),
-      .addend   (coef_mul[MUL_DEPTH-1][lane].re),
-      .result   (folded_re),
-      .saturated(saturated_re)
+        .value    (product_re[lane]),
+        .shift    (shift),
+        .addend   (coef_mul[MUL_DEPTH-1][lane].re),
+        .result   (folded_re),
+        .saturated(saturated_re)
     );
 
     cwk_round_sat #(
-      .IN_W   (PROD_W),
-      .SHIFT_W(SHIFT_W),
-      .ADD_W  (COEF_W),
-      .OUT_W  (COEF_W)
+        .IN_W   (PROD_W),
+        .SHIFT_W(SHIFT_W),
+        .ADD_W  (COEF_W),
+        .OUT_W  (COEF_W)
     ) u_round_im (
-      .value    (product_im[lane]),
-      .shift    (shift),
-      .addend   (coef_mul[MUL_DEPTH-1][lane].im),
-      .result   (folded_im),
-      .saturated(saturated_im)
+        .value    (product_im[lane]),
+        .shift    (shift),
+        .addend   (coef_mul[MUL_DEPTH-1][lane].im),
+        .result   (folded_im),
+        .saturated(saturated_im)
     );
 
     always_ff @(posedge clk) begin

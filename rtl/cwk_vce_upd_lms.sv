@@ -5,47 +5,47 @@
 module cwk_vce_upd_lms
   import cwk_vce_pkg::*;
 #(
-  parameter int SHIFT_W = 8,
-  parameter int CLIP_W  = 15
+    parameter int SHIFT_W = 8,
+    parameter int CLIP_W  = 15
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // pass parameters
-  input logic                                      ctl_lms_start,
-  input line_set_t                                 ctl_lms_row_en,
-  input line_set_t                                 ctl_lms_col_en,
-  input line_set_t                                 ctl_lms_walsh_neg,
-  input logic         [MAX_LINES-1:0][SHIFT_W-1:0] ctl_lms_base_shift,
-  input logic         [   CLIP_W+1:0]              ctl_lms_clip_pos,
-  input logic         [   CLIP_W+1:0]              ctl_lms_clip_neg,
-  input logic         [          3:0]              ctl_lms_leak_shift,
-  input line_set_t                                 ctl_lms_clear,
-  input line_set_t                                 ctl_lms_joining,
-  input line_set_t                                 ctl_lms_join_contrib,
-  input line_set_t                                 ctl_lms_join_final,
-  input line_set_t                                 ctl_lms_join_empty,
-  input line_set_t                                 ctl_lms_join_zero,
-  input logic         [  SHIFT_W-1:0]              ctl_lms_join_base,
-  input scale_table_t                              scales,
+    // pass parameters
+    input logic                                      ctl_lms_start,
+    input line_set_t                                 ctl_lms_row_en,
+    input line_set_t                                 ctl_lms_col_en,
+    input line_set_t                                 ctl_lms_walsh_neg,
+    input logic         [MAX_LINES-1:0][SHIFT_W-1:0] ctl_lms_base_shift,
+    input logic         [   CLIP_W+1:0]              ctl_lms_clip_pos,
+    input logic         [   CLIP_W+1:0]              ctl_lms_clip_neg,
+    input logic         [          3:0]              ctl_lms_leak_shift,
+    input line_set_t                                 ctl_lms_clear,
+    input line_set_t                                 ctl_lms_joining,
+    input line_set_t                                 ctl_lms_join_contrib,
+    input line_set_t                                 ctl_lms_join_final,
+    input line_set_t                                 ctl_lms_join_empty,
+    input line_set_t                                 ctl_lms_join_zero,
+    input logic         [  SHIFT_W-1:0]              ctl_lms_join_base,
+    input scale_table_t                              scales,
 
-  // read data
-  input logic              store_upd_coef_rd_valid,
-  input logic [DATA_W-1:0] ram_upd_coef,
-  input logic              store_upd_tap_rd_valid,
-  input logic [DATA_W-1:0] ram_upd_tap,
+    // read data
+    input logic              store_upd_coef_rd_valid,
+    input logic [DATA_W-1:0] ram_upd_coef,
+    input logic              store_upd_tap_rd_valid,
+    input logic [DATA_W-1:0] ram_upd_tap,
 
-  // results
-  output logic                          lms_cmt_valid,
-  output logic                          lms_cmt_slot,
-  output logic       [LANE_CYCLE_W-1:0] lms_cmt_word_index,
-  output logic                          lms_cmt_last,
-  output coef_word_t                    lms_cmt_word,
+    // results
+    output logic                          lms_cmt_valid,
+    output logic                          lms_cmt_slot,
+    output logic       [LANE_CYCLE_W-1:0] lms_cmt_word_index,
+    output logic                          lms_cmt_last,
+    output coef_word_t                    lms_cmt_word,
 
-  // tone start and errors for FEQ tracking
-  output logic                             lms_feq_start,
-  output logic                             lms_feq_slot,
-  output error_word_t [1:0][NUM_BEATS-1:0] lms_feq_error
+    // tone start and errors for FEQ tracking
+    output logic                             lms_feq_start,
+    output logic                             lms_feq_slot,
+    output error_word_t [1:0][NUM_BEATS-1:0] lms_feq_error
 );
 
   localparam int CYCLE_W = (PAIRS_PER_BEAT > 1) ? $clog2(PAIRS_PER_BEAT) : 1;
@@ -56,8 +56,6 @@ module cwk_vce_upd_lms
   localparam line_set_t BUILT_LINES = line_set_t'((1 << NUM_LINES) - 1);
 
   localparam logic [LANE_CYCLE_W-1:0] LAST_WORD = LANE_CYCLE_W'(COEF_WORDS - 1);
-  localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(PAIRS_PER_BEAT - 1);
-  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_BEATS - 1);
   localparam logic [ERR_GROUP_W-1:0] LAST_ERR_GROUP = ERR_GROUP_W'(NUM_BEATS - 1);
 
   typedef struct packed {
@@ -103,22 +101,18 @@ module cwk_vce_upd_lms
   // The read valid only loads the word. The counters that name the word in
   // stage 0 advance on the registered valid, to keep the input's fanout off
   // the counter logic.
-  logic                           valid_s0;
-  coef_word_t                     coef_s0;
-  word_meta_t                     meta_s0;
-  logic       [      GROUP_W-1:0] beat_s0;
-  logic       [      CYCLE_W-1:0] cycle_s0;
-  scale_t                         scale_s0;
+  logic                          valid_s0;
+  coef_word_t                    coef_s0;
+  word_meta_t                    meta_s0;
+  logic       [     GROUP_W-1:0] beat_s0;
+  logic       [     CYCLE_W-1:0] cycle_s0;
+  scale_t                        scale_s0;
 
-  logic       [       TONE_W-1:0] rx_tone_q;
-  logic       [ LANE_CYCLE_W-1:0] rx_word_q;
-  logic       [      GROUP_W-1:0] rx_beat_q;
-  logic       [      CYCLE_W-1:0] rx_cycle_q;
-  logic       [       TONE_W-1:0] rx_tone_d;
-  logic       [ LANE_CYCLE_W-1:0] rx_word_d;
-  logic       [      GROUP_W-1:0] rx_beat_d;
-  logic       [      CYCLE_W-1:0] rx_cycle_d;
-  logic       [SCALE_GROUP_W-1:0] rx_scale_group;
+  logic                          rx_slot_q;
+  logic                          rx_sweep_unused;
+  logic       [LANE_CYCLE_W-1:0] rx_word_q;
+  logic       [     GROUP_W-1:0] rx_beat_q;
+  logic       [     CYCLE_W-1:0] rx_cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,55 +128,24 @@ module cwk_vce_upd_lms
     end
   end
 
-  always_comb begin
-    rx_tone_d  = rx_tone_q;
-    rx_word_d  = rx_word_q;
-    rx_beat_d  = rx_beat_q;
-    rx_cycle_d = rx_cycle_q;
-    if (ctl_lms_start) begin
-      rx_tone_d  = '0;
-      rx_word_d  = '0;
-      rx_beat_d  = '0;
-      rx_cycle_d = '0;
-    end else if (valid_s0) begin
-      if (rx_word_q == LAST_WORD) begin
-        rx_word_d = '0;
-        rx_tone_d = rx_tone_q + TONE_W'(1);
-      end else begin
-        rx_word_d = rx_word_q + LANE_CYCLE_W'(1);
-      end
-      if (rx_cycle_q == LAST_CYCLE) begin
-        rx_cycle_d = '0;
-        rx_beat_d  = (rx_beat_q == LAST_GROUP) ? '0 : rx_beat_q + GROUP_W'(1);
-      end else begin
-        rx_cycle_d = rx_cycle_q + CYCLE_W'(1);
-      end
-    end
-  end
+  cwk_vce_upd_word_pos #(
+      .SWEEPS (1),
+      .CYCLE_W(CYCLE_W)
+  ) u_position (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (ctl_lms_start),
+      .advance(valid_s0),
+      .scales (scales),
+      .slot   (rx_slot_q),
+      .word   (rx_word_q),
+      .sweep  (rx_sweep_unused),
+      .beat   (rx_beat_q),
+      .cycle  (rx_cycle_q),
+      .scale  (scale_s0)
+  );
 
-  if (TONE_W > SCALE_TONES_LOG2) begin : g_scale_group
-    assign rx_scale_group = rx_tone_d[TONE_W-1:SCALE_TONES_LOG2];
-  end else begin : g_scale_single
-    assign rx_scale_group = '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_tone_q  <= '0;
-      rx_word_q  <= '0;
-      rx_beat_q  <= '0;
-      rx_cycle_q <= '0;
-      scale_s0   <= '0;
-    end else begin
-      rx_tone_q  <= rx_tone_d;
-      rx_word_q  <= rx_word_d;
-      rx_beat_q  <= rx_beat_d;
-      rx_cycle_q <= rx_cycle_d;
-      scale_s0   <= scales[rx_scale_group];
-    end
-  end
-
-  assign meta_s0.slot       = rx_tone_q[0];
+  assign meta_s0.slot       = rx_slot_q;
   assign meta_s0.word_index = rx_word_q;
   assign meta_s0.last       = rx_word_q == LAST_WORD;
   assign beat_s0            = rx_beat_q;
@@ -194,7 +157,7 @@ module cwk_vce_upd_lms
   // A tone's first word in stage 0 starts its tap update. Its error slot
   // holds until the tone's last coefficient read has been issued.
   assign lms_feq_start      = valid_s0 && (rx_word_q == '0);
-  assign lms_feq_slot       = rx_tone_q[0];
+  assign lms_feq_slot       = rx_slot_q;
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_feq_slot
     for (genvar group = 0; group < NUM_BEATS; group++) begin : g_feq_group
@@ -232,8 +195,6 @@ module cwk_vce_upd_lms
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_pair
-    logic    [PAIR_W-1:0] diagonal;
-    logic    [PAIR_W-1:0] cycle_wide;
     logic    [PAIR_W-1:0] pair;
     logic    [PAIR_W-1:0] out_line;
     logic    [PAIR_W-1:0] in_line;
@@ -243,13 +204,10 @@ module cwk_vce_upd_lms
     logic                 join_hit;
     upd_op_e              op;
 
-    // lane cycle c of beat b skips the lane's diagonal pair 4b+k
-    assign diagonal   = {beat_s0, 2'(lane)};
-    assign cycle_wide = PAIR_W'(cycle_s0);
-    assign pair       = (cycle_wide < diagonal) ? cycle_wide : cycle_wide + PAIR_W'(1);
-    assign out_line   = {pair[3:2], 2'(lane)};
-    assign in_line    = {beat_s0, pair[1:0]};
-    assign err_group  = pair[3:2];
+    assign pair      = PAIR_W'(pair_index(32'(beat_s0), lane, 32'(cycle_s0)));
+    assign out_line  = {pair[3:2], 2'(lane)};
+    assign in_line   = {beat_s0, pair[1:0]};
+    assign err_group = pair[3:2];
 
     always_comb begin
       error_sel = '0;
@@ -321,41 +279,41 @@ module cwk_vce_upd_lms
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     cwk_vce_upd_step #(
-      .SHIFT_W(SHIFT_W),
-      .CLIP_W (CLIP_W)
+        .SHIFT_W(SHIFT_W),
+        .CLIP_W (CLIP_W)
     ) u_step_re (
-      .clk                (clk),
-      .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
-      .lms_step_op        (op_s1[lane]),
-      .lms_step_empty     (empty_s1[lane]),
-      .lms_step_negate    (negate_s1[lane]),
-      .lms_step_base      (base_s1[lane]),
-      .lms_step_scale     (scale_s1),
-      .lms_step_error     (error_s1[lane].re),
-      .lms_step_coef      (coef_s1[lane].re),
-      .lms_step_clip_pos  (ctl_lms_clip_pos),
-      .lms_step_clip_neg  (ctl_lms_clip_neg),
-      .lms_step_leak_shift(ctl_lms_leak_shift),
-      .step_lms_result    (lms_cmt_word[lane].re)
+        .clk                (clk),
+        .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
+        .lms_step_op        (op_s1[lane]),
+        .lms_step_empty     (empty_s1[lane]),
+        .lms_step_negate    (negate_s1[lane]),
+        .lms_step_base      (base_s1[lane]),
+        .lms_step_scale     (scale_s1),
+        .lms_step_error     (error_s1[lane].re),
+        .lms_step_coef      (coef_s1[lane].re),
+        .lms_step_clip_pos  (ctl_lms_clip_pos),
+        .lms_step_clip_neg  (ctl_lms_clip_neg),
+        .lms_step_leak_shift(ctl_lms_leak_shift),
+        .step_lms_result    (lms_cmt_word[lane].re)
     );
 
     cwk_vce_upd_step #(
-      .SHIFT_W(SHIFT_W),
-      .CLIP_W (CLIP_W)
+        .SHIFT_W(SHIFT_W),
+        .CLIP_W (CLIP_W)
     ) u_step_im (
-      .clk                (clk),
-      .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
-      .lms_step_op        (op_s1[lane]),
-      .lms_step_empty     (empty_s1[lane]),
-      .lms_step_negate    (negate_s1[lane]),
-      .lms_step_base      (base_s1[lane]),
-      .lms_step_scale     (scale_s1),
-      .lms_step_error     (error_s1[lane].im),
-      .lms_step_coef      (coef_s1[lane].im),
-      .lms_step_clip_pos  (ctl_lms_clip_pos),
-      .lms_step_clip_neg  (ctl_lms_clip_neg),
-      .lms_step_leak_shift(ctl_lms_leak_shift),
-      .step_lms_result    (lms_cmt_word[lane].im)
+        .clk                (clk),
+        .lms_step_en        ({valid_step[STEP_DEPTH-1:1], valid_s1}),
+        .lms_step_op        (op_s1[lane]),
+        .lms_step_empty     (empty_s1[lane]),
+        .lms_step_negate    (negate_s1[lane]),
+        .lms_step_base      (base_s1[lane]),
+        .lms_step_scale     (scale_s1),
+        .lms_step_error     (error_s1[lane].im),
+        .lms_step_coef      (coef_s1[lane].im),
+        .lms_step_clip_pos  (ctl_lms_clip_pos),
+        .lms_step_clip_neg  (ctl_lms_clip_neg),
+        .lms_step_leak_shift(ctl_lms_leak_shift),
+        .step_lms_result    (lms_cmt_word[lane].im)
     );
   end
 

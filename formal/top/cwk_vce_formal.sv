@@ -915,6 +915,7 @@ module cwk_vce_formal
       assert (!u_dut.u_line_ctrl.fold_start_q);
       assert (!u_dut.u_updater.fold_q);
       assert (!u_dut.u_updater.u_seq.coef_sweep_q);
+      assert (!u_dut.u_updater.u_fold.u_position.sweep_q);
       assert (!u_dut.u_updater.u_fold.valid_s0);
       assert (!u_dut.u_updater.u_fold.valid_s1);
       assert (!u_dut.u_updater.u_fold.valid_s2);
@@ -935,8 +936,8 @@ module cwk_vce_formal
       assert (!upd_active || (cmt_ready <= upd_tone_count));
       assert (cmt_ready <= u_dut.u_updater.u_seq.coef_tone_q);
       assert (upd_words_in_ram + WORD_CNT_W'(u_dut.u_updater.u_lms.valid_s0) <= upd_words_read);
-      assert (u_dut.u_updater.u_lms.rx_word_q == LANE_CYCLE_W'(upd_words_past_s0 % TONE_WORDS));
-      assert (u_dut.u_updater.u_lms.rx_tone_q == TONE_W'(upd_words_past_s0 / TONE_WORDS));
+      assert (u_dut.u_updater.u_lms.u_position.word_q == LANE_CYCLE_W'(upd_words_past_s0 % TONE_WORDS));
+      assert (u_dut.u_updater.u_lms.u_position.tone_q == TONE_W'(upd_words_past_s0 / TONE_WORDS));
       assert (lms_stage_bad == '0);
       assert (WORD_CNT_W'(cmt_ready) == upd_words_left / TONE_WORDS);
       assert (!upd_active || (u_dut.u_updater.u_seq.coef_tone_q <= upd_tone_count));

@@ -4,6 +4,7 @@ rtl/cwk_cmul.sv
 rtl/cwk_vce_upd_seq.sv
 rtl/cwk_vce_upd_step.sv
 rtl/cwk_vce_upd_join.sv
+rtl/cwk_vce_upd_word_pos.sv
 rtl/cwk_vce_upd_lms.sv
 rtl/cwk_vce_upd_commit.sv
 rtl/cwk_vce_upd_feq.sv
