@@ -1,0 +1,135 @@
+..
+   ============================================================================
+   pcd_design.rst : precoder units and the contracts between them
+   ============================================================================
+
+#######################################
+candlewick-PCD Design Description
+#######################################
+
+1 Units
+=======
+
+The precoder is divided into the units below. Module names take the prefix
+``cwk_pcd_``, shared primitives take ``cwk_``. Every unit runs on ``clk`` and
+the synchronized reset. The package ``cwk_pcd_pkg`` holds the sizes, records
+and pipeline constants that the units share, and no precoder file imports the
+canceller's package.
+
+.. table:: Units
+
+   ============  ===============================================================
+   Unit          Function
+   ============  ===============================================================
+   ingress       AXI4-Stream slave, framing checks, bypass, admission, slots
+   feedback      Tone contexts, order, four MAC lanes, adder tree, rounding, modulo
+   feedforward   Four MAC lanes, input-group-major, rounding, saturation
+   egress        Order FIFO, AXI4-Stream master, output sideband
+   coef_store    RAM ports, packet intake and checks, staging, commits, flight, fill, host
+   regs          APB4 registers, counters, events and interrupt
+   ============  ===============================================================
+
+The primitives are the 1R1W RAM (``cwk_ram_1r1w``), the synchronous FIFO
+(``cwk_fifo_sync``), the two-stage complex multiplier (``cwk_cmul``),
+convergent rounding with saturation (``cwk_round_sat``) and the reset
+synchronizer (``cwk_reset_sync``).
+
+2 Tone Flow
+===========
+
+A tone is admitted with its first beat. The ingress gives it the next tone
+slot in ring order (slot = admitted tones mod 4), and the slot stays the
+tone's name in every unit until the feedforward releases it. Every unit
+handles tones in admission order, so each interface below carries one record
+per tone, in that order, aborted tones included.
+
+.. table:: Tone resources
+
+   ================  ======  ======================================  ===================================
+   Resource          Count   Taken                                   Released
+   ================  ======  ======================================  ===================================
+   Feedback context  3       ``ing_all_start_valid``                 ``fb_ing_ctx_release``
+   Tone slot         4       ``ing_all_start_valid``                 ``ff_ing_slot_release``
+   Egress credit     EGR     ``ing_egr_push``, one a beat            ``egr_ing_pop``, one a beat
+   In-flight entry   4       ``ing_all_start_valid``                 ``ff_store_flight_end`` or abort
+   ================  ======  ======================================  ===================================
+
+The ingress admits a first beat only with a context and a slot free, at least
+G egress credits, ``ff_ing_waiting`` at most 1, no match in
+``store_ing_pending`` and ``store_all_fill_busy`` low. It reserves the G
+credits of the tone at its first beat.
+
+3 Unit Contracts
+================
+
+3.1 Ingress
+-----------
+
+Outputs are registered and follow the acceptance of their beat by one cycle.
+For the first beat of a tone ``ing_all_start_valid`` and ``ing_fb_beat_valid``
+pulse together. Every accepted beat pushes one ``egr_entry_t`` with its input
+data, TUSER and TLAST, and with ``bypass`` set for a beat that is not precoded.
+At the first framing error inside a tone the ingress pulses
+``ing_all_abort_valid`` with the slot and the number of beats of the tone
+already accepted. A start and an abort are never valid in the same cycle, so a
+beat that starts a new symbol while a tone is in progress waits one cycle.
+``ing_reg_symbol`` pulses once a symbol at its first beat and
+``ing_reg_malformed`` once a malformed symbol.
+
+3.2 Feedback
+------------
+
+The feedback holds three contexts and the v buffers of the four slots. It
+reads the header word and the B words of a started tone through
+``fb_store_rd_en`` and ``fb_store_rd_addr``, and the data arrives with
+``store_fb_rd_valid`` exactly ``RAM_RD_LAT`` cycles later. Reads are never
+refused. For every tone it pulses ``fb_ff_done_valid`` once, in admission order,
+when the tone's 16 v are final or when the tone was aborted, and
+``fb_ing_ctx_release`` once when the tone's context is free. The v of a slot
+stay readable through ``ff_fb_v_rd_*`` (data one cycle after the request) until
+the slot is started again. ``fb_reg_busy`` is high in every cycle the lanes take
+a word.
+
+3.3 Feedforward
+---------------
+
+The feedforward takes the done records in order into a queue of four.
+``ff_ing_waiting`` is the number of tones in the queue that have not started in
+the lanes, registered. It reads the P words through ``ff_store_rd_en`` and
+``ff_store_rd_addr`` with the same latency as the feedback, leaves one free read
+cycle after every tone, and pulses ``ff_store_flight_end`` with the slot in the
+cycle it issues a tone's last read. It pulses ``ff_ing_slot_release`` once per
+tone when it no longer reads the slot's v. An aborted tone issues no read and
+no flight end, and passes as a record with ``aborted`` set. Outputs go to the
+egress as one ``tone_out_t`` per tone on a valid and ready handshake.
+``ff_reg_busy`` is high in every cycle the lanes apply a word, and
+``ff_reg_sat_count`` counts the saturated samples of a cycle.
+
+3.4 Egress
+----------
+
+The egress holds the order FIFO of EGR_DEPTH entries. A head entry with
+``bypass`` leaves at once with its data and tag 0. A head entry without it
+waits for the head tone record and leaves with ``x`` of its group and the
+record's tag, or, when the record is aborted, with its own data, the bypass
+flag and tag 0. The record is consumed after its ``beats`` entries.
+``egr_ing_pop`` pulses for every beat that leaves.
+
+3.5 Coefficient Store
+---------------------
+
+The store serves the datapath reads in the cycle they are issued, through one
+address register, and fills the remaining read cycles with posted host reads.
+It keeps the in-flight set by slot: set by ``ing_all_start_valid``, cleared by
+``ff_store_flight_end`` and by ``ing_all_abort_valid``. ``store_ing_pending``
+lists the tones of the checked packets that wait for or are in their commit,
+registered, and a commit of tone t never starts in a cycle in which tone t is
+in flight or ``ing_all_start_valid`` names tone t. ``store_all_fill_busy`` is
+high from the release of reset until the identity fill ends.
+
+3.6 Registers
+-------------
+
+The registers drive ``reg_ing_cfg``, which the ingress samples at each
+symbol's first beat, and post host reads to the store. Counters and events
+take their pulses from the units listed in the top level.

@@ -1,0 +1,16 @@
+// ============================================================================
+// cwk_pcd.f : precoder build
+// ============================================================================
+rtl/cwk_pcd_pkg.sv
+rtl/cwk_cmul.sv
+rtl/cwk_fifo_sync.sv
+rtl/cwk_ram_1r1w.sv
+rtl/cwk_reset_sync.sv
+rtl/cwk_round_sat.sv
+rtl/cwk_pcd_ingress.sv
+rtl/cwk_pcd_feedback.sv
+rtl/cwk_pcd_feedforward.sv
+rtl/cwk_pcd_egress.sv
+rtl/cwk_pcd_coef_store.sv
+rtl/cwk_pcd_regs.sv
+rtl/cwk_pcd.sv
