@@ -277,9 +277,12 @@ module cwk_vce_regs
   // --------------------------------------------------------------------------
   // Registers below 0x100
   // --------------------------------------------------------------------------
+  // Every register address is word aligned, so its byte offset is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int word_of(input logic [11:0] address);
-    return int'(address) / 4;
+    return int'(address[11:2]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [LOW_WORDS-1:0] low_map(input bit read_only_only);
     logic [LOW_WORDS-1:0] map;
