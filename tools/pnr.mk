@@ -1,23 +1,30 @@
 # ============================================================================
-# pnr.mk : reduced-size layout, equivalence and netlist tests
+# pnr.mk : unit layout, equivalence and netlist tests
 # ============================================================================
 
 # ----------------------------------------------------------------------------
 # Size and units
 # ----------------------------------------------------------------------------
-# The smallest build (2 lines, 4 tones) still synthesizes to some 76,000
-# cells, so every unit is laid out alone from one config and one SDC.
-PNR_BUILD    ?= build/pnr
-PNR_DEFINES  ?= CWK_RAM_MACRO=1 CWK_VCE_NUM_LINES=2 CWK_VCE_MAX_TONES=4
-PNR_UNITS    ?= ingress feq canceller egress coef_store error_former \
-                monitor updater line_ctrl regs
-PNR_TOP      ?= cwk_vce
-PNR_CONFIG   ?= syn/pnr/config.mk
-PNR_SDC      ?= syn/pnr/cwk_vce_pnr.sdc
-PNR_REPORTER ?= syn/pnr/route_report.tcl
-PNR_RESET_TB ?= syn/pnr/cwk_vce_reset_tb.sv
-PNR_TEST     ?= smoke
-PNR_SEED     ?= 1
+# Every unit is laid out alone from one config and one SDC. The units that
+# synthesize to fewer than 40,000 cells at full size (make synth-units) are
+# laid out at full size. The updater (about 60,600 cells) is laid out at 2
+# lines and 4 tones, and so is the block netlist of the netlist tests, as the
+# smallest build still synthesizes to about 76,000 cells.
+PNR_BUILD           ?= build/pnr
+PNR_FULL_DEFINES    ?= CWK_RAM_MACRO=1
+PNR_REDUCED_DEFINES ?= CWK_RAM_MACRO=1 CWK_VCE_NUM_LINES=2 CWK_VCE_MAX_TONES=4
+PNR_FULL_UNITS      ?= ingress feq canceller egress coef_store error_former \
+                       monitor line_ctrl regs
+PNR_REDUCED_UNITS   ?= updater
+PNR_UNITS           ?= $(PNR_FULL_UNITS) $(PNR_REDUCED_UNITS)
+PNR_DEFINES         ?= $(PNR_REDUCED_DEFINES)
+PNR_TOP             ?= cwk_vce
+PNR_CONFIG          ?= syn/pnr/config.mk
+PNR_SDC             ?= syn/pnr/cwk_vce_pnr.sdc
+PNR_REPORTER        ?= syn/pnr/route_report.tcl
+PNR_RESET_TB        ?= syn/pnr/cwk_vce_reset_tb.sv
+PNR_TEST            ?= smoke
+PNR_SEED            ?= 1
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -34,6 +41,8 @@ PNR_CELL_MODELS ?= $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_comma := ,
+
+pnr_unit_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINES),$(PNR_FULL_DEFINES))
 
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
            -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
@@ -68,14 +77,13 @@ pnr-versions:
 	@$(PNR_EQ_VER)
 
 # ----------------------------------------------------------------------------
-# Synthesis of the reduced size
+# Synthesis of the layout builds
 # ----------------------------------------------------------------------------
 # The block netlist feeds the netlist tests, the unit netlists the layouts.
-pnr-synth: SYN_DEFINES = $(PNR_DEFINES)
 pnr-synth: pnr-inputs
 	@rm -rf $(PNR_BUILD)
-	$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn)
-	$(foreach unit,$(PNR_UNITS),$(call syn_run,cwk_vce_$(unit),$(PNR_BUILD)/$(unit)/syn))
+	$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn,$(PNR_DEFINES))
+	$(foreach unit,$(PNR_UNITS),$(call syn_run,cwk_vce_$(unit),$(PNR_BUILD)/$(unit)/syn,$(call pnr_unit_defines,$(unit))))
 
 # ----------------------------------------------------------------------------
 # Layout, report and equivalence of one unit
@@ -99,7 +107,7 @@ pnr-unit-%:
 	@echo "equivalence of $*"
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
-	@$(SYN_TOOL) ref --top cwk_vce_$* $(addprefix -D ,$(PNR_DEFINES)) -f $(SYN_FILE_LIST) \
+	@$(SYN_TOOL) ref --top cwk_vce_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) -f $(SYN_FILE_LIST) \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/findings.txt \
 	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 \
 	  || { echo "1 0" > $(PNR_BUILD)/$*/eq.status; tail -5 $(PNR_BUILD)/$*/eq/ref.log; exit 1; }
@@ -157,10 +165,11 @@ pnr-gls:
 pnr-check:
 	@{ \
 	  echo "Layout on ASAP7 RVT, corners WC (SS 0.63 V 100 C) and BC (FF 0.77 V 25 C), clock 1739 ps"; \
-	  echo "Build: $(PNR_DEFINES), every unit laid out alone; measured by make pnr"; \
+	  echo "Every unit laid out alone; measured by make pnr"; \
+	  echo "Size full: $(PNR_FULL_DEFINES); size l2t4: $(PNR_REDUCED_DEFINES)"; \
 	  echo; \
-	  printf "%-13s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
-	    unit cells area_um2 wc_setup wc_hold bc_setup bc_hold drc routed_nets eq layout_s eq_s verdict; \
+	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    unit size cells area_um2 wc_setup wc_hold bc_setup bc_hold drc routed_nets eq layout_s eq_s verdict; \
 	} > $(PNR_BUILD)/results.txt
 	@failed=0; \
 	for unit in $(PNR_UNITS); do \
@@ -189,8 +198,9 @@ pnr-check:
 	  verdict=pass; [ -z "$$reasons" ] || { verdict="FAIL:$$reasons"; failed=1; }; \
 	  routed=missing; \
 	  if [ "$$nets" != missing ] && [ "$$unrouted" != missing ]; then routed="$$((nets - unrouted))/$$nets"; fi; \
-	  printf "%-13s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
-	    $$unit $$cells $$area $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc \
+	  case " $(PNR_REDUCED_UNITS) " in *" $$unit "*) size=l2t4 ;; *) size=full ;; esac; \
+	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    $$unit $$size $$cells $$area $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc \
 	    $$routed \
 	    $$( [ "$$eq_rc" = 0 ] && echo pass || echo "exit_$$eq_rc" ) $$layout_s $$eq_s "$$verdict" \
 	    >> $(PNR_BUILD)/results.txt; \
@@ -205,6 +215,6 @@ pnr-check:
 	  printf "Block netlist, %-40s %s, %s s\n" "$$name:" "$$verdict" $$seconds >> $(PNR_BUILD)/results.txt; \
 	done; \
 	block=$$(awk '{ print $$2 }' $(PNR_BUILD)/block/syn/summary.txt 2>/dev/null); \
-	echo "Block netlist cells: $${block:-missing}" >> $(PNR_BUILD)/results.txt; \
+	echo "Block netlist cells, size l2t4: $${block:-missing}" >> $(PNR_BUILD)/results.txt; \
 	cat $(PNR_BUILD)/results.txt; \
 	[ $$failed = 0 ] || { echo "make pnr failed"; exit 1; }

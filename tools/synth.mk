@@ -45,7 +45,7 @@ SYN_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_INPUTS      = $(SYN_LIB_FILES) $(SYN_MACRO_LIBS) $(SYN_MACRO_LEFS) $(SYN_TECH_LEF)
 
 # ----------------------------------------------------------------------------
-# One run: $(1) top module, $(2) output folder
+# One run: $(1) top module, $(2) output folder, $(3) defines if not the default
 # ----------------------------------------------------------------------------
 define syn_run
 	@mkdir -p $(2)
@@ -56,7 +56,7 @@ define syn_run
 	SYN_MACRO_LEFS='$(strip $(SYN_MACRO_LEFS))' \
 	SYN_TECH_LEF='$(strip $(SYN_TECH_LEF))' \
 	SYN_DONT_USE='$(strip $(SYN_DONT_USE))' \
-	SYN_DEFINES='$(strip $(SYN_DEFINES))' \
+	SYN_DEFINES='$(strip $(if $(3),$(3),$(SYN_DEFINES)))' \
 	SYN_EFFORT='$(SYN_EFFORT)' \
 	SYN_THREADS='$(SYN_THREADS)' \
 	TMPDIR=/tmp \
