@@ -35,10 +35,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 # The monitor and the register unit have far more ports than their logic
-# needs for its own area (5,666 and 3,770 pins), so they get a lower
-# utilization and pins are placed on every track to fit them on the edge.
+# needs for its own area (5,711 and 4,185 pins at full size), so they get a
+# lower utilization and pins are placed on every track to fit them on the
+# edge.
 PNR_UTILIZATION           = 40
-PNR_UTILIZATION_monitor   = 15
+PNR_UTILIZATION_monitor   = 25
 PNR_UTILIZATION_regs      = 30
 
 export CORE_UTILIZATION    = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
@@ -58,6 +59,7 @@ export HOLD_SLACK_MARGIN   = 10
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-# At the reduced size every internal array holds 4,096 bits or fewer and is
-# built from flops, so no register file macro is placed and no macro LEF or
-# Liberty file is listed. The coefficient and tap RAMs are ports.
+# Only the updater's commit buffer holds over 4,096 bits at full size, and the
+# updater is laid out at 2 lines and 4 tones, where the buffer is built from
+# flops. So no register file macro is placed and no macro LEF or Liberty file
+# is listed. The coefficient and tap RAMs are ports.
