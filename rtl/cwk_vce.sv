@@ -82,6 +82,7 @@ module cwk_vce
   logic                  ing_lc_sym_start;
   line_set_t             ing_lc_sym_valid;
   logic [TONE_CNT_W-1:0] ing_all_sym_tone_count;
+  logic [           3:0] ing_all_sym_sync_log2;
   logic                  ing_reg_symbol;
   logic                  ing_reg_malformed;
 
@@ -222,6 +223,7 @@ module cwk_vce
     .ing_lc_sym_start         (ing_lc_sym_start),
     .ing_lc_sym_valid         (ing_lc_sym_valid),
     .ing_all_sym_tone_count   (ing_all_sym_tone_count),
+    .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
     .ing_reg_symbol           (ing_reg_symbol),
     .ing_reg_malformed        (ing_reg_malformed)
   );
@@ -348,6 +350,7 @@ module cwk_vce
     .clk                 (clk),
     .rst_n               (rst_n_sync),
     .cfg                 (reg_all_cfg),
+    .ing_ef_sync_log2    (ing_all_sym_sync_log2),
     .lc_ef_effective     (lc_all_effective),
     .lc_ef_joining       (lc_all_joining),
     .lc_ef_batch         (lc_all_batch),
@@ -431,7 +434,6 @@ module cwk_vce
     .clk                   (clk),
     .rst_n                 (rst_n_sync),
     .cfg_feq_en            (reg_all_cfg.feq_en),
-    .cfg_sync_log2         (reg_all_cfg.sync_log2),
     .reg_lc_cmd_valid      (reg_lc_cmd_valid),
     .reg_lc_cmd_op         (reg_lc_cmd_op),
     .reg_lc_cmd_lines      (reg_lc_cmd_lines),
@@ -440,6 +442,7 @@ module cwk_vce
     .ing_lc_sym_tone_count (ing_all_sym_tone_count),
     // the boundary beat's order entry is pushed in the boundary cycle
     .ing_lc_sym_index      (ing_egr_entry.user.symbol),
+    .ing_lc_sym_sync_log2  (ing_all_sym_sync_log2),
     .mon_lc_counts_final   (mon_lc_counts_final),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_store_pass_done),

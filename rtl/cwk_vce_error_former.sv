@@ -8,6 +8,7 @@ module cwk_vce_error_former
   input  logic                           clk,
   input  logic                           rst_n,
   input  cfg_t                           cfg,
+  input  logic                 [     3:0] ing_ef_sync_log2,
   input  line_set_t                      lc_ef_effective,
   input  line_set_t                      lc_ef_joining,
   input  logic                           lc_ef_batch,
@@ -89,7 +90,7 @@ module cwk_vce_error_former
 
   assign first_s0   = canc_ef_res_valid && !in_symbol_q;
   assign sync_s0    = first_s0 ? canc_ef_res.sync : sym_sync_q;
-  assign walsh_s0   = first_s0 ? WALSH_W'(canc_ef_res.symbol >> cfg.sync_log2) : sym_walsh_q;
+  assign walsh_s0   = first_s0 ? WALSH_W'(canc_ef_res.symbol >> ing_ef_sync_log2) : sym_walsh_q;
   assign overrun_s0 = first_s0 ? (canc_ef_res.sync && upd_ef_pass_active) : sym_overrun_q;
   assign beat_s0    = canc_ef_res_valid && canc_ef_res.has_beat && sync_s0;
   assign end_s0     = canc_ef_res_valid && canc_ef_res.sym_end;

@@ -47,6 +47,7 @@ module cwk_vce_ingress
     output logic                        ing_lc_sym_start,
     output line_set_t                   ing_lc_sym_valid,
     output logic       [TONE_CNT_W-1:0] ing_all_sym_tone_count,
+    output logic       [           3:0] ing_all_sym_sync_log2,
     output logic                        ing_reg_symbol,
     output logic                        ing_reg_malformed
 );
@@ -57,10 +58,13 @@ module cwk_vce_ingress
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_BEATS - 1);
   localparam int SLOT_DELAY = RAM_RD_LAT;
 
+  // SYNC_LOG2 is taken with every beat at the port, so the period of a
+  // symbol is the one in force when its first beat is accepted.
   typedef struct packed {
     logic [DATA_W-1:0] data;
     tuser_in_t         user;
     logic              last;
+    logic [3:0]        sync_log2;
   } port_beat_t;
 
   // Beat after classification, waiting for admission
@@ -79,6 +83,7 @@ module cwk_vce_ingress
     logic [SYMBOL_W-1:0]   cut_symbol;
     logic                  cut_sync;
     logic [TONE_CNT_W-1:0] tone_count;
+    logic [3:0]            sync_log2;
   } class_beat_t;
 
   typedef struct packed {
@@ -104,18 +109,19 @@ module cwk_vce_ingress
   logic       skid_valid_d;
   logic       gate_open_d;
 
-  assign port_beat.data = s_axis_tdata;
-  assign port_beat.user = tuser_in_t'(s_axis_tuser);
-  assign port_beat.last = s_axis_tlast;
+  assign port_beat.data      = s_axis_tdata;
+  assign port_beat.user      = tuser_in_t'(s_axis_tuser);
+  assign port_beat.last      = s_axis_tlast;
+  assign port_beat.sync_log2 = cfg_sync_log2;
 
-  assign s_axis_tready  = ready_q;
-  assign port_accept    = s_axis_tvalid && ready_q;
-  assign in_valid       = skid_valid_q || port_accept;
-  assign in_beat        = skid_valid_q ? skid_beat_q : port_beat;
+  assign s_axis_tready       = ready_q;
+  assign port_accept         = s_axis_tvalid && ready_q;
+  assign in_valid            = skid_valid_q || port_accept;
+  assign in_beat             = skid_valid_q ? skid_beat_q : port_beat;
 
   // admit_free: the admission register is empty or hands its beat on
-  assign skid_load      = port_accept && !admit_free;
-  assign skid_valid_d   = skid_valid_q ? !admit_free : skid_load;
+  assign skid_load           = port_accept && !admit_free;
+  assign skid_valid_d        = skid_valid_q ? !admit_free : skid_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,40 +155,41 @@ module cwk_vce_ingress
   logic      [     GROUP_W-1:0] frame_exp_group_q;
   logic      [TUSER_TONE_W-1:0] frame_last_tone_q;
   logic      [  TONE_CNT_W-1:0] frame_tone_count_q;
+  logic      [             3:0] frame_sync_log2_q;
+  logic      [    SYMBOL_W-1:0] frame_sync_mask_q;
 
-  // tone count and sync mask, registered from their sources
+  // tone count, registered from its source
   logic      [  TONE_CNT_W-1:0] live_tone_count_q;
   logic      [TUSER_TONE_W-1:0] live_last_tone_q;
-  logic      [    SYMBOL_W-1:0] sync_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_tone_count_q <= TONE_CNT_W'(MAX_TONES);
       live_last_tone_q  <= TUSER_TONE_W'(MAX_TONES - 1);
-      sync_mask_q       <= '0;
     end else begin
       live_tone_count_q <= store_ing_tone_count;
       live_last_tone_q  <= TUSER_TONE_W'(store_ing_tone_count - TONE_CNT_W'(1));
-      sync_mask_q       <= SYMBOL_W'((32'd1 << cfg_sync_log2) - 32'd1);
     end
   end
 
   // ==========================================================================
   // Classification
   // ==========================================================================
-  tuser_in_t   in_user;
-  logic        zero_pos;
-  logic        new_index;
-  logic        starts;
-  logic        sync_bad;
-  logic        fields_bad;
-  logic        pos_bad;
-  logic        at_last_open;
-  logic        at_last_start;
-  logic        error_start;
-  logic        error_open;
-  logic        bypass;
-  class_beat_t classified;
+  tuser_in_t                  in_user;
+  logic                       zero_pos;
+  logic                       new_index;
+  logic                       starts;
+  logic                       sync_bad;
+  logic        [SYMBOL_W-1:0] start_sync_mask;
+  logic        [SYMBOL_W-1:0] sync_mask;
+  logic                       fields_bad;
+  logic                       pos_bad;
+  logic                       at_last_open;
+  logic                       at_last_start;
+  logic                       error_start;
+  logic                       error_open;
+  logic                       bypass;
+  class_beat_t                classified;
 
   assign in_user = in_beat.user;
 
@@ -191,8 +198,10 @@ module cwk_vce_ingress
   assign new_index = in_user.symbol != frame_symbol_q;
   assign starts = !frame_open_q || (zero_pos && new_index);
 
-  // per-beat checks
-  assign sync_bad = in_user.sync != ((in_user.symbol & sync_mask_q) == '0);
+  // per-beat checks, a starting beat with its own sync period
+  assign start_sync_mask = SYMBOL_W'((32'd1 << in_beat.sync_log2) - 32'd1);
+  assign sync_mask = starts ? start_sync_mask : frame_sync_mask_q;
+  assign sync_bad = in_user.sync != ((in_user.symbol & sync_mask) == '0);
   assign fields_bad    = new_index || (in_user.sync != frame_sync_q)
                          || (in_user.line_valid != frame_valid_q);
   assign pos_bad = (in_user.tone != frame_exp_tone_q) || (in_user.group != frame_exp_group_q);
@@ -219,10 +228,12 @@ module cwk_vce_ingress
       classified.sym_symbol = in_user.symbol;
       classified.sym_sync   = in_user.sync;
       classified.tone_count = live_tone_count_q;
+      classified.sync_log2  = in_beat.sync_log2;
     end else begin
       classified.sym_symbol = frame_symbol_q;
       classified.sym_sync   = frame_sync_q;
       classified.tone_count = frame_tone_count_q;
+      classified.sync_log2  = frame_sync_log2_q;
     end
   end
 
@@ -306,6 +317,8 @@ module cwk_vce_ingress
       frame_exp_group_q  <= '0;
       frame_last_tone_q  <= '0;
       frame_tone_count_q <= '0;
+      frame_sync_log2_q  <= '0;
+      frame_sync_mask_q  <= '0;
     end else if (admit_load) begin
       frame_open_q      <= !in_beat.last;
       frame_error_q     <= bypass;
@@ -318,6 +331,8 @@ module cwk_vce_ingress
         frame_valid_q      <= in_user.line_valid;
         frame_last_tone_q  <= live_last_tone_q;
         frame_tone_count_q <= live_tone_count_q;
+        frame_sync_log2_q  <= in_beat.sync_log2;
+        frame_sync_mask_q  <= start_sync_mask;
       end
     end
   end
@@ -328,6 +343,7 @@ module cwk_vce_ingress
   logic                  sym_start;
   logic                  sym_feq_en_q;
   logic [TONE_CNT_W-1:0] sym_tone_count_q;
+  logic [           3:0] sym_sync_log2_q;
   logic                  slot_feq_en;
 
   assign sym_start = admit && admit_beat_q.sym_first;
@@ -336,9 +352,11 @@ module cwk_vce_ingress
     if (!rst_n) begin
       sym_feq_en_q     <= 1'b0;
       sym_tone_count_q <= TONE_CNT_W'(MAX_TONES);
+      sym_sync_log2_q  <= SYNC_LOG2_RESET;
     end else if (sym_start) begin
       sym_feq_en_q     <= cfg_feq_en;
       sym_tone_count_q <= admit_beat_q.tone_count;
+      sym_sync_log2_q  <= admit_beat_q.sync_log2;
     end
   end
 
@@ -397,6 +415,7 @@ module cwk_vce_ingress
   assign ing_lc_sym_start = sym_start;
   assign ing_lc_sym_valid = admit_beat_q.beat.user.line_valid;
   assign ing_all_sym_tone_count = sym_start ? admit_beat_q.tone_count : sym_tone_count_q;
+  assign ing_all_sym_sync_log2 = sym_start ? admit_beat_q.sync_log2 : sym_sync_log2_q;
   assign ing_reg_symbol = sym_start;
   assign ing_reg_malformed           = (marker_now && admit_beat_q.cut_count)
                                        || (admit && admit_beat_q.first_error);

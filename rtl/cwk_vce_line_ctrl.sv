@@ -8,8 +8,7 @@ module cwk_vce_line_ctrl
   input logic clk,
   input logic rst_n,
 
-  input logic       cfg_feq_en,
-  input logic [3:0] cfg_sync_log2,
+  input logic cfg_feq_en,
 
   // commands from the register unit
   input logic      reg_lc_cmd_valid,
@@ -21,6 +20,7 @@ module cwk_vce_line_ctrl
   input line_set_t                  ing_lc_sym_valid,
   input logic      [TONE_CNT_W-1:0] ing_lc_sym_tone_count,
   input logic      [  SYMBOL_W-1:0] ing_lc_sym_index,
+  input logic      [           3:0] ing_lc_sym_sync_log2,
 
   // monitor and updater
   input logic      mon_lc_counts_final,
@@ -203,7 +203,7 @@ module cwk_vce_line_ctrl
   endfunction
 
   // fold boundary: symbol index modulo the sync period a nonzero multiple of 8
-  assign period_mask   = SYMBOL_W'((32'd1 << cfg_sync_log2) - 32'd1);
+  assign period_mask   = SYMBOL_W'((32'd1 << ing_lc_sym_sync_log2) - 32'd1);
   assign period_offset = ing_lc_sym_index & period_mask;
   assign fold_boundary = period_offset[2:0] == '0 && period_offset != '0;
 

@@ -80,6 +80,9 @@ package cwk_vce_pkg;
   localparam int EGR_DEPTH       = 16;
   localparam int EGR_CNT_W       = $clog2(EGR_DEPTH + 1);
 
+  // Sync period after reset, as SYNC_LOG2
+  localparam logic [3:0] SYNC_LOG2_RESET = 4'd8;
+
   // --------------------------------------------------------------------------
   // Samples, taps and coefficients
   // --------------------------------------------------------------------------

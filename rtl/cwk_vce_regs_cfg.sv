@@ -71,7 +71,6 @@ module cwk_vce_regs_cfg
   localparam logic [3:0]  SYNC_LOG2_MAX       = 4'd12;
   localparam logic [3:0]  PILOT_SHIFT_REFUSED = 4'd15;
 
-  localparam logic [3:0]  SYNC_LOG2_RESET     = 4'd8;
   localparam logic [3:0]  PILOT_SHIFT_RESET   = 4'd12;
   localparam logic [22:0] PILOT_SEED_RESET    = 23'h7F_FFFF;
   localparam logic [4:0]  STEP_EXP_RESET      = 5'd20;

@@ -387,6 +387,7 @@ void cwk_core_reset(void) {
   cwk_m.tone_count = (uint32_t)cwk_m.max_tones;
   cwk_m.tone_count_cur = (uint32_t)cwk_m.max_tones;
   cwk_m.sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
+  cwk_m.sym_sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
   cwk_m.pilot_shift = CWK_VCE_PILOT_SHIFT_RESET;
   cwk_m.pilot_seed = CWK_VCE_PILOT_SEED_RESET;
   cwk_m.event_status = 0;

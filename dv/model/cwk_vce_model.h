@@ -92,8 +92,11 @@ int  cwk_model_ram_read_next(int ram, int addr, svBitVecVal *word);
  * acceptance. Framing, symbol boundaries and the line commands are decided
  * here. A symbol boundary in the model is the push of a symbol's first beat,
  * which the design reaches a few cycles later, so a test writes LINE_CMD,
- * CTRL, TONE_COUNT and SYNC_PERIOD only while no symbol's first beat is
- * between acceptance and its boundary (while the ingress is idle, say).
+ * CTRL and TONE_COUNT only while no symbol's first beat is between
+ * acceptance and its boundary (while the ingress is idle, say). SYNC_PERIOD
+ * is taken at the first beat's acceptance in the design too, so a write
+ * reaches the model before the push of a first beat accepted after its
+ * access phase, and after the push of one accepted in that cycle.
  * Host writes to coefficients or taps are applied at once in model time.
  * A test makes them while the tones concerned are not in use by effective
  * lines or by a pending pass.

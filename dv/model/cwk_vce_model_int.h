@@ -274,6 +274,7 @@ typedef struct {
   int      exp_tone;
   int      exp_group;
   int      sym_tone_count;
+  uint32_t sym_sync_log2;      /* SYNC_LOG2 at the first beat's acceptance */
   int      sym_feq_en;
   uint16_t sym_effective;
   int      tone_fill;

@@ -284,6 +284,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   cwk_m.exp_tone = 0;
   cwk_m.exp_group = 0;
   cwk_m.sym_tone_count = (int)cwk_m.tone_count_cur;
+  cwk_m.sym_sync_log2 = cwk_m.sync_log2;
   cwk_m.sym_feq_en = (int)(cwk_m.ctrl & 1u);
   cwk_m.sym_effective = cwk_m.effective;
   cwk_m.tone_fill = 0;
@@ -296,7 +297,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   sym->joining = joining & valid;
   sym->batch = joining != 0;
   cwk_m.batch_flag = sym->batch;
-  sym->walsh = (fields->symbol >> cwk_m.sync_log2) & 0xF;
+  sym->walsh = (fields->symbol >> cwk_m.sym_sync_log2) & 0xF;
   sym->epoch = cwk_m.epoch;
   sym->pilot_seed = cwk_m.pilot_seed;
   sym->pilot_shift = (int)cwk_m.pilot_shift;
@@ -352,7 +353,7 @@ int cwk_core_push(const uint32_t *data, const uint32_t *tuser, int tlast) {
                   cwk_m.exp_group == groups - 1;
   if (!cwk_m.in_error) {
     int sync_expected =
-        (fields.symbol & ((1 << cwk_m.sync_log2) - 1)) == 0;
+        (fields.symbol & ((1 << cwk_m.sym_sync_log2) - 1)) == 0;
 
     if (fields.tone != cwk_m.exp_tone || fields.group != cwk_m.exp_group) {
       error = 1;

@@ -682,7 +682,7 @@ static int cwk_line_count(uint16_t lines) {
 /* Symbol index offsets 8, 16, ... up to the sync period less 8, which is
    the largest nonzero multiple of 8 below the period */
 static int cwk_fold_boundary_index(int symbol) {
-  int offset = symbol & ((1 << cwk_m.sync_log2) - 1);
+  int offset = symbol & ((1 << cwk_m.sym_sync_log2) - 1);
 
   return offset != 0 && offset % 8 == 0;
 }

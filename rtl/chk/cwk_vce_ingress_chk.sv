@@ -29,6 +29,7 @@ module cwk_vce_ingress_chk
     input logic                        ing_egr_push,
     input egr_entry_t                  ing_egr_entry,
     input logic                        ing_lc_sym_start,
+    input logic       [           3:0] ing_all_sym_sync_log2,
     input logic                        ing_reg_malformed
 );
 
@@ -159,6 +160,11 @@ module cwk_vce_ingress_chk
     end
   end
 
+  a_sync_period_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(ing_all_sym_sync_log2) |-> ing_lc_sym_start)
+  else $error("sync period of the symbol changed outside a boundary");
+
   a_malformed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_reg_malformed && counted_q |-> ing_lc_sym_start)
@@ -188,6 +194,7 @@ bind cwk_vce_ingress cwk_vce_ingress_chk u_ingress_chk (
     .ing_egr_push            (ing_egr_push),
     .ing_egr_entry           (ing_egr_entry),
     .ing_lc_sym_start        (ing_lc_sym_start),
+    .ing_all_sym_sync_log2   (ing_all_sym_sync_log2),
     .ing_reg_malformed       (ing_reg_malformed)
 );
 

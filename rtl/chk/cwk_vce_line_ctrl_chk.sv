@@ -11,13 +11,13 @@ module cwk_vce_line_ctrl_chk
   input logic                     clk,
   input logic                     rst_n,
   input logic                     cfg_feq_en,
-  input logic      [         3:0] cfg_sync_log2,
   input logic                     reg_lc_cmd_valid,
   input line_cmd_e                reg_lc_cmd_op,
   input line_set_t                reg_lc_cmd_lines,
   input logic                     ing_lc_sym_start,
   input line_set_t                ing_lc_sym_valid,
   input logic      [SYMBOL_W-1:0] ing_lc_sym_index,
+  input logic      [         3:0] ing_lc_sym_sync_log2,
   input logic                     mon_lc_counts_final,
   input line_set_t                mon_lc_collapse,
   input line_set_t                active_q,
@@ -166,7 +166,7 @@ module cwk_vce_line_ctrl_chk
   logic      [SYMBOL_W-1:0] period_offset;
   logic                     fold_boundary;
 
-  assign period_offset = ing_lc_sym_index % (SYMBOL_W'(1) << cfg_sync_log2);
+  assign period_offset = ing_lc_sym_index % (SYMBOL_W'(1) << ing_lc_sym_sync_log2);
   assign fold_boundary = period_offset != '0 && period_offset % 8 == 0;
 
   always_comb begin
@@ -248,13 +248,13 @@ bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg_feq_en           (cfg_feq_en),
-  .cfg_sync_log2        (cfg_sync_log2),
   .reg_lc_cmd_valid     (reg_lc_cmd_valid),
   .reg_lc_cmd_op        (reg_lc_cmd_op),
   .reg_lc_cmd_lines     (reg_lc_cmd_lines),
   .ing_lc_sym_start     (ing_lc_sym_start),
   .ing_lc_sym_valid     (ing_lc_sym_valid),
   .ing_lc_sym_index     (ing_lc_sym_index),
+  .ing_lc_sym_sync_log2 (ing_lc_sym_sync_log2),
   .mon_lc_counts_final  (mon_lc_counts_final),
   .mon_lc_collapse      (mon_lc_collapse),
   .active_q             (active_q),

@@ -64,6 +64,7 @@ module tb_ef;
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg               (cfg),
+    .ing_ef_sync_log2  (cfg.sync_log2),
     .lc_ef_effective   (lc_effective),
     .lc_ef_joining     (lc_joining),
     .lc_ef_batch       (lc_batch),

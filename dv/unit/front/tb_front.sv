@@ -65,6 +65,7 @@ module tb_front;
   logic                         ing_lc_sym_start;
   line_set_t                    ing_lc_sym_valid;
   logic       [ TONE_CNT_W-1:0] ing_all_sym_tone_count;
+  logic       [            3:0] ing_all_sym_sync_log2;
   logic                         ing_reg_symbol;
   logic                         ing_reg_malformed;
 
@@ -109,6 +110,7 @@ module tb_front;
       .ing_lc_sym_start         (ing_lc_sym_start),
       .ing_lc_sym_valid         (ing_lc_sym_valid),
       .ing_all_sym_tone_count   (ing_all_sym_tone_count),
+      .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
       .ing_reg_symbol           (ing_reg_symbol),
       .ing_reg_malformed        (ing_reg_malformed)
   );
@@ -561,12 +563,14 @@ module tb_front;
       if (sym_next >= exp_sym_q.size()) begin
         fail("symbol start with no symbol expected");
       end else if (ing_lc_sym_valid !== exp_sym_q[sym_next].line_valid
-                   || ing_all_sym_tone_count !== exp_sym_q[sym_next].tone_count) begin
+                   || ing_all_sym_tone_count !== exp_sym_q[sym_next].tone_count
+                   || ing_all_sym_sync_log2 !== cfg_sync_log2) begin
         fail($sformatf(
-             "symbol %0d start: valid %h count %0d, want %h %0d",
+             "symbol %0d start: valid %h count %0d sync log2 %0d, want %h %0d",
              sym_next,
              ing_lc_sym_valid,
              ing_all_sym_tone_count,
+             ing_all_sym_sync_log2,
              exp_sym_q[sym_next].line_valid,
              exp_sym_q[sym_next].tone_count
              ));
