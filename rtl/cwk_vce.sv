@@ -253,6 +253,7 @@ module cwk_vce
     .ram_canc_coef         (coef_ram_rd_data),
     .canc_store_flight_end (canc_store_flight_end),
     .canc_store_flight_tone(canc_store_flight_tone),
+    .ing_canc_tone_admit   (ing_store_flight_start),
     .canc_ing_lanes_free   (canc_ing_lanes_free),
     .canc_all_res_valid    (canc_all_res_valid),
     .canc_all_res          (canc_all_res),

@@ -23,6 +23,7 @@ module cwk_vce_canc_seq
     output logic [COEF_ADDR_W-1:0] canc_store_rd_addr,
     output logic                   canc_store_flight_end,
     output logic [     TONE_W-1:0] canc_store_flight_tone,
+    input  logic                   ing_canc_tone_admit,
     output logic                   canc_ing_lanes_free,
     output logic                   canc_reg_busy,
 
@@ -205,9 +206,10 @@ module cwk_vce_canc_seq
   // ==========================================================================
   // Lanes free
   // ==========================================================================
-  // The canceller does not see admissions, so a cycle with the flag high may
-  // have admitted a first beat that is still on its way. The flag stays low
-  // until every such slot has had time to arrive.
+  // The flag is a level while the lanes are idle, so a first beat on an idle
+  // block is admitted in the cycle after it is classified, whatever the
+  // cycle. A tone admitted in cycle a reaches the sequencer in a + CANC_LEAD,
+  // and the flag stays low until then.
   logic open_next;
   logic drain_ok;
   logic unresolved;
@@ -223,19 +225,19 @@ module cwk_vce_canc_seq
   end
 
   if (CANC_LEAD > 1) begin : g_lead_hist
-    logic [CANC_LEAD-2:0] free_hist_q;
+    logic [CANC_LEAD-2:0] admit_hist_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        free_hist_q <= '0;
+        admit_hist_q <= '0;
       end else begin
-        free_hist_q <= (CANC_LEAD - 1)'({free_hist_q, lanes_free_q});
+        admit_hist_q <= (CANC_LEAD - 1)'({admit_hist_q, ing_canc_tone_admit});
       end
     end
 
-    assign unresolved = lanes_free_q || (|free_hist_q);
+    assign unresolved = ing_canc_tone_admit || (|admit_hist_q);
   end else begin : g_lead_one
-    assign unresolved = lanes_free_q;
+    assign unresolved = ing_canc_tone_admit;
   end
 
   assign lanes_free_d = !unresolved && !open_next && drain_ok;

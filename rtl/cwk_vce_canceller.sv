@@ -23,6 +23,7 @@ module cwk_vce_canceller
     output logic [     TONE_W-1:0] canc_store_flight_tone,
 
     // admission
+    input  logic ing_canc_tone_admit,
     output logic canc_ing_lanes_free,
 
     // results
@@ -96,6 +97,7 @@ module cwk_vce_canceller
       .canc_store_rd_addr    (canc_store_rd_addr),
       .canc_store_flight_end (canc_store_flight_end),
       .canc_store_flight_tone(canc_store_flight_tone),
+      .ing_canc_tone_admit   (ing_canc_tone_admit),
       .canc_ing_lanes_free   (canc_ing_lanes_free),
       .canc_reg_busy         (canc_reg_busy),
       .seq_lane_valid        (seq_lane_valid),

@@ -15,6 +15,7 @@ module cwk_vce_canceller_chk
     input logic       [COEF_ADDR_W-1:0] canc_store_rd_addr,
     input logic                         canc_store_flight_end,
     input logic       [     TONE_W-1:0] canc_store_flight_tone,
+    input logic                         ing_canc_tone_admit,
     input logic                         canc_ing_lanes_free,
     input logic                         canc_all_res_valid,
     input result_t                      canc_all_res,
@@ -118,6 +119,13 @@ module cwk_vce_canceller_chk
 
   a_lanes_free_closed :
   assert property (canc_ing_lanes_free |-> !expect_q);
+
+  // free lanes stay free until a tone is admitted
+  a_lanes_free_held :
+  assert property (canc_ing_lanes_free && !ing_canc_tone_admit |=> canc_ing_lanes_free);
+
+  a_admit_when_free :
+  assert property (ing_canc_tone_admit |-> canc_ing_lanes_free);
 
   // ==========================================================================
   // Coefficient reads
@@ -229,6 +237,7 @@ bind cwk_vce_canceller cwk_vce_canceller_chk u_canceller_chk (
     .canc_store_rd_addr    (canc_store_rd_addr),
     .canc_store_flight_end (canc_store_flight_end),
     .canc_store_flight_tone(canc_store_flight_tone),
+    .ing_canc_tone_admit   (ing_canc_tone_admit),
     .canc_ing_lanes_free   (canc_ing_lanes_free),
     .canc_all_res_valid    (canc_all_res_valid),
     .canc_all_res          (canc_all_res),

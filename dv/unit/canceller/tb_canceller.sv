@@ -52,6 +52,7 @@ module tb_canceller;
   logic                           canc_store_flight_end;
   logic         [     TONE_W-1:0] canc_store_flight_tone;
   logic                           canc_ing_lanes_free;
+  logic                           ing_canc_tone_admit;
   logic                           canc_all_res_valid;
   result_t                        canc_all_res;
   logic                           canc_reg_busy;
@@ -70,6 +71,7 @@ module tb_canceller;
       .ram_canc_coef         (ram_canc_coef),
       .canc_store_flight_end (canc_store_flight_end),
       .canc_store_flight_tone(canc_store_flight_tone),
+      .ing_canc_tone_admit   (ing_canc_tone_admit),
       .canc_ing_lanes_free   (canc_ing_lanes_free),
       .canc_all_res_valid    (canc_all_res_valid),
       .canc_all_res          (canc_all_res),
@@ -224,6 +226,7 @@ module tb_canceller;
   // ==========================================================================
   task automatic apply_inputs();
     slot_t slot;
+    ing_canc_tone_admit = 1'b0;
     feq_canc_valid = 1'b0;
     feq_canc_meta  = META_W'({$urandom, $urandom});
     feq_canc_beat  = ZBEAT_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
@@ -481,6 +484,7 @@ module tb_canceller;
     slot.beat  = beat;
     slot.id    = id;
     slot_at[cycle+longint'(L)] = slot;
+    if (meta.has_beat && meta.group == '0) ing_canc_tone_admit = 1'b1;
   endtask
 
   function automatic zbeat_t beat_of_tone(input int id, input int group);
