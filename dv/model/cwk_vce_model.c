@@ -457,6 +457,9 @@ void cwk_core_reset(void) {
   cwk_m.host_unconfirmed = 0;
   cwk_m.host_rdata_unsure = 0;
   cwk_m.event_sticky_unsure = 0;
+  cwk_m.cmd_error_raise = INT64_MIN;
+  cwk_m.host_held = 0;
+  cwk_m.cmd_error_shown = INT64_MIN;
   cwk_m.pass_count_unsure = 0;
   cwk_m.sat_count_unsure = 0;
   cwk_m.held_write = 0;

@@ -155,6 +155,13 @@ int  cwk_model_pending_beats(void);
  * (-1 when the pending pass is no fold) and cwk_model_fold_active the set A
  * it latched, which the testbench passes to cwk_chan_dbl_fold.
  *
+ * cwk_model_clock is called once in every cycle, between clock edges. Once
+ * it has been called, a refused LINE_CMD raises CMD_ERROR in the cycle two
+ * after its access phase, as the interface specification places it, so a
+ * read of EVENT_STATUS shows the bit only when set up after that cycle and a
+ * clear with its access phase up to that cycle leaves it set. Without it
+ * the bit is set at the write.
+ *
  * cwk_model_zero_fill_done is called when STATUS shows the zero fill ended,
  * cwk_model_host_done when HOST_STATUS shows the access done. Until then the
  * bits that depend on them are not checkable, and the new tone count is not
@@ -166,6 +173,7 @@ int  cwk_model_pending_beats(void);
 
 int  cwk_model_pass_pending(void);
 int  cwk_model_pass_done(void);
+void cwk_model_clock(void);
 void cwk_model_expect_overrun(int mode);
 void cwk_model_zero_fill_done(void);
 void cwk_model_host_done(void);

@@ -29,6 +29,10 @@ extern "C" {
 
 #define CWK_STATS_STEP (CWK_VCE_LINE_STATS(1) - CWK_VCE_LINE_STATS(0))
 
+/* Cycles from a refused LINE_CMD access phase to the cycle that raises
+   CMD_ERROR, whose bit a read set up in the next cycle returns */
+#define CWK_CMD_ERROR_RAISE 2
+
 /* ----------------------------------------------------------------------------
  * Readings of the specification where it leaves a case open
  * ----------------------------------------------------------------------------
@@ -89,6 +93,7 @@ typedef struct {
   int      first_of_tone;
   int      last_of_tone;
   unsigned sym;            /* serial of the symbol */
+  uint64_t seq;            /* order of the record in the queue */
   uint16_t effective;
   int      feq_en;
   int      scale;
@@ -257,6 +262,12 @@ typedef struct {
   int host_unconfirmed;
   int host_rdata_unsure;
   uint32_t event_sticky_unsure;
+  /* Cycle count from cwk_model_clock, and the cycles of the last refusal
+     that raised CMD_ERROR from clear: raised and first readable */
+  int      clocked;
+  int64_t  cycle;
+  int64_t  cmd_error_raise;
+  int64_t  cmd_error_shown;
   int pass_count_unsure;
   int sat_count_unsure;
   int held_write;
@@ -290,6 +301,14 @@ typedef struct {
   size_t     queue_cap;
   size_t     queue_head;
   size_t     queue_count;
+  uint64_t   queue_seq;        /* sequence number of the next record */
+  /* A host RAM write held until the beats of its tone that were pushed
+     before it have left, applied after the pop of record apply_seq - 1 */
+  int        host_held;
+  int        host_held_ram;
+  uint32_t   host_held_addr;
+  uint32_t   host_held_word[CWK_WORD_U32];
+  uint64_t   host_held_seq;
 
   /* symbol contexts */
   cwk_sym_t *syms;
@@ -333,6 +352,9 @@ int  cwk_core_irq(void);
 int  cwk_core_pass_done(void);
 void cwk_core_zero_fill_done(void);
 void cwk_core_host_done(void);
+void cwk_core_clock(void);
+void cwk_host_write_held(int ram, uint32_t addr, const uint32_t *word);
+void cwk_host_release(uint64_t popped_seq);
 void cwk_core_error(const char *format, ...);
 
 /* Shared between the units of the model */

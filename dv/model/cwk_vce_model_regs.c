@@ -75,6 +75,10 @@ static void cwk_line_command(uint32_t data) {
 
   for (line = 0; line < cwk_m.num_lines; line++) {
     if ((lines & (1u << line)) && !cwk_cmd_legal(op, line)) {
+      if (cwk_m.clocked && !(cwk_m.event_status & CWK_VCE_EVENT_CMD_ERROR)) {
+        cwk_m.cmd_error_raise = cwk_m.cycle + CWK_CMD_ERROR_RAISE;
+        cwk_m.cmd_error_shown = cwk_m.cycle + CWK_CMD_ERROR_RAISE + 2;
+      }
       cwk_m.event_status |= CWK_VCE_EVENT_CMD_ERROR;
       return;
     }
@@ -183,18 +187,76 @@ static uint32_t cwk_host_depth(void) {
                                  : (uint32_t)cwk_m.coef_depth;
 }
 
+/* A host write to a coefficient or tap word waits while its tone is in
+   flight, so the beats of that tone pushed before the write still use the
+   old word. The write is held until they have left, and every beat pushed
+   after it uses the new word. */
+void cwk_host_write_held(int ram, uint32_t addr, const uint32_t *word) {
+  int tone = -1;
+  int held = 0;
+  uint64_t after = 0;
+  size_t i;
+
+  if (cwk_m.host_held) {
+    cwk_apply_host_write(cwk_m.host_held_ram, cwk_m.host_held_addr,
+                         cwk_m.host_held_word);
+    cwk_m.host_held = 0;
+  }
+  if (ram == 0) {
+    tone = (int)(addr / (uint32_t)cwk_m.coef_stride);
+  } else if (addr < (uint32_t)cwk_m.max_tones * 4) {
+    tone = (int)(addr / 4);
+  }
+  if (tone >= 0) {
+    for (i = 0; i < cwk_m.queue_count; i++) {
+      const cwk_rec_t *rec =
+          &cwk_m.queue[(cwk_m.queue_head + i) % cwk_m.queue_cap];
+
+      if (!rec->bypass && rec->tone == tone) {
+        held = 1;
+        after = rec->seq + 1;
+      }
+    }
+    if (cwk_m.in_symbol && !cwk_m.in_error && cwk_m.tone_fill > 0 &&
+        cwk_m.exp_tone == tone) {
+      held = 1;
+      after = cwk_m.queue_seq + (uint64_t)cwk_m.beats_per_tone;
+    }
+  }
+  if (!held) {
+    cwk_apply_host_write(ram, addr, word);
+    return;
+  }
+  cwk_m.host_held = 1;
+  cwk_m.host_held_ram = ram;
+  cwk_m.host_held_addr = addr;
+  memcpy(cwk_m.host_held_word, word, sizeof cwk_m.host_held_word);
+  cwk_m.host_held_seq = after;
+}
+
+void cwk_host_release(uint64_t popped_seq) {
+  if (cwk_m.host_held && popped_seq + 1 >= cwk_m.host_held_seq) {
+    cwk_apply_host_write(cwk_m.host_held_ram, cwk_m.host_held_addr,
+                         cwk_m.host_held_word);
+    cwk_m.host_held = 0;
+  }
+}
+
 static void cwk_host_access(uint32_t data) {
   int ram = (int)(cwk_m.host_addr >> 31);
   uint32_t addr = cwk_m.host_addr & CWK_VCE_HOST_ADDR_WORD_MASK;
 
   if (data & CWK_VCE_HOST_CMD_WRITE) {
-    cwk_apply_host_write(ram, addr, cwk_m.host_wdata);
+    cwk_host_write_held(ram, addr, cwk_m.host_wdata);
     cwk_m.host_rdata_unsure = 0;
   } else {
     uint32_t next[CWK_WORD_U32];
 
     cwk_core_ram_read(ram, (int)addr, -1, cwk_m.host_rdata);
     cwk_m.host_rdata_unsure = 0;
+    if (cwk_m.host_held && cwk_m.host_held_ram == ram && cwk_m.host_held_addr == addr) {
+      memcpy(cwk_m.host_rdata, cwk_m.host_held_word, sizeof cwk_m.host_rdata);
+    }
 
     /* the design reads whichever side of a pending commit it meets */
     if (cwk_m.pass_pending && !(ram == 1 && addr >= (uint32_t)cwk_m.max_tones * 4)) {
@@ -215,6 +277,11 @@ static void cwk_host_access(uint32_t data) {
   cwk_m.host_done_bit = 1;
   cwk_m.host_unconfirmed = 1;
   cwk_m.event_status |= CWK_VCE_EVENT_HOST_DONE;
+}
+
+void cwk_core_clock(void) {
+  cwk_m.clocked = 1;
+  cwk_m.cycle++;
 }
 
 void cwk_core_host_done(void) {
@@ -450,6 +517,10 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
       }
       cwk_m.event_sticky_unsure =
           (cwk_m.event_sticky_unsure & ~clear) | (clear & unsure);
+      /* a clear up to the raise cycle leaves the raised bit set */
+      if (cwk_m.clocked && cwk_m.cycle <= cwk_m.cmd_error_raise) {
+        clear &= ~CWK_VCE_EVENT_CMD_ERROR;
+      }
       cwk_m.event_status &= ~clear;
       return 0;
     }
@@ -718,6 +789,9 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       break;
     case CWK_VCE_EVENT_STATUS:
       value = cwk_m.event_status;
+      if (cwk_m.clocked && cwk_m.cycle < cwk_m.cmd_error_shown) {
+        value &= ~CWK_VCE_EVENT_CMD_ERROR;
+      }
       *mask = ~cwk_event_unsure();
       break;
     case CWK_VCE_EVENT_ENABLE:

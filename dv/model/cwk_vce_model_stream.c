@@ -30,6 +30,7 @@ static cwk_rec_t *cwk_queue_push(void) {
   rec = &cwk_m.queue[(cwk_m.queue_head + cwk_m.queue_count) % cwk_m.queue_cap];
   cwk_m.queue_count++;
   memset(rec, 0, sizeof *rec);
+  rec->seq = cwk_m.queue_seq++;
   return rec;
 }
 
@@ -656,6 +657,8 @@ int cwk_core_pop(int epoch_seen, uint32_t *data, uint32_t *tuser,
       }
     }
   }
+
+  cwk_host_release(rec.seq);
 
   tuser[0] = rec.tuser[0];
   tuser[1] = (rec.tuser[1] & 0x3FFFu) | ((uint32_t)rec.bypass << 14) |

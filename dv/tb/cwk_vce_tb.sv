@@ -23,6 +23,9 @@ module tb;
 
   always #5 clk = ~clk;
 
+  // The model counts cycles between the edges, clear of every sampling
+  always @(negedge clk) cwk_model_clock();
+
   // Ends a test that hangs, counted in clock cycles rather than wall time
   always @(posedge clk) begin
     cycle = cycle + 1;

@@ -85,6 +85,7 @@ package cwk_vce_tb_model_pkg;
   import "DPI-C" function void cwk_model_expect_overrun(input int mode);
   import "DPI-C" function void cwk_model_zero_fill_done();
   import "DPI-C" function void cwk_model_host_done();
+  import "DPI-C" function void cwk_model_clock();
 
   import "DPI-C" function int cwk_model_epoch();
   import "DPI-C" function int cwk_model_effective();

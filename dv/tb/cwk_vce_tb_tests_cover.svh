@@ -12,15 +12,11 @@ localparam int COVER_TONES = 4;
 localparam int COVER_SETTLE = 64;
 localparam int COVER_SWEEP = 24;
 localparam int COVER_TRACE = 48;
-localparam longint unsigned COVER_ALIGN = 64;
 localparam int COVER_ERROR_SWEEP = 120;
 
-longint unsigned cover_reset_cycle = 0;
-int unsigned cover_symbols = 0;
-
-// The specification gives no delay from a refused command to its CMD_ERROR
-// bit, and the bit can be later than the next read, so status reads wait.
-localparam int COVER_EVENT_WAIT = 8;
+// Cycles from the acceptance of a first beat to its boundary on an idle
+// block, as the interface specification gives them
+localparam int COVER_BOUNDARY_DELAY = 1;
 
 bit cover_trace[$];
 
@@ -118,43 +114,26 @@ task automatic cover_send_at(input longint unsigned first_cycle, input int unsig
   if (!tb.s_axis_tready) fail($sformatf("ingress not ready in idle cycle %0d", tb.cycle));
   if (sync) send_symbol(sync_symbol(), tones, valid, DATA_PILOT, frame, error_beat);
   else send_symbol(data_symbol(), tones, valid, DATA_RANDOM, frame, error_beat);
-  cover_symbols++;
   @(negedge tb.clk);
   if (!(tb.s_axis_tvalid && tb.s_axis_tready)) begin
     fail($sformatf("first beat not accepted in cycle %0d", first_cycle));
   end
 endtask
 
-// The delay from a first beat to its boundary is not specified and is seen
-// to alternate from one symbol to the next, so every trial symbol follows one
-// filler symbol on an idle block.
-task automatic cover_filler();
-  cover_idle();
-  do cover_symbols_send(1); while (cover_symbols % 2 == 0);
-  cover_idle();
-endtask
-
-// Symbols of a test counted from reset, for the filler above
-task automatic cover_symbols_send(input int unsigned count);
-  send_data_symbols(count, tone_count, ALL_LINES, DATA_RANDOM);
-  cover_symbols += count;
-endtask
-
-// A symbol starting soon, with room for accesses planned before it, on a
-// multiple of COVER_ALIGN cycles from reset
+// A symbol starting soon, with room for accesses planned before it
 task automatic cover_plan(output longint unsigned first_cycle);
   longint unsigned now;
   cover_now(now);
-  first_cycle = now + 8 - cover_reset_cycle;
-  first_cycle = (first_cycle + COVER_ALIGN - 1) / COVER_ALIGN * COVER_ALIGN + cover_reset_cycle;
+  first_cycle = now + 8;
 endtask
 
-// The first symbol after reset or a tone count change can reach its
-// boundary sooner than later ones, so calibration starts after one.
-task automatic cover_warm_up(input int unsigned tones);
-  cover_idle();
-  cover_symbols_send(1);
-  cover_idle();
+// CMD_ERROR after a command, read at once and again after the delay of
+// its raise, both reads checked against the model
+task automatic cover_cmd_error(output bit raised);
+  logic [31:0] value;
+  reg_read(REG_EVENT_STATUS, value);
+  reg_read(REG_EVENT_STATUS, value);
+  raised = value[EVENT_CMD_ERROR];
 endtask
 
 // irq as seen in each cycle from a given one
@@ -188,8 +167,9 @@ task automatic cover_irq_rise(input longint unsigned from_cycle, input int unsig
 endtask
 
 // Cycle of a symbol boundary after the first beat, from reads of LINE_MASK
-// swept across it while a MASK or UNMASK of the given line waits for it. The
-// mask register takes the new bit at the end of the boundary cycle.
+// swept across it while a MASK or UNMASK of the given line waits for it, and
+// checked against the specified delay. The mask register takes the new bit
+// at the end of the boundary cycle.
 task automatic cover_find_boundary(input int unsigned tones, input int unsigned line,
                                    output int unsigned offset);
   longint unsigned        first;
@@ -197,11 +177,10 @@ task automatic cover_find_boundary(input int unsigned tones, input int unsigned 
   logic            [31:0] value;
   bit                     found;
 
-  cover_warm_up(tones);
   found  = 1'b0;
   offset = 0;
   for (int unsigned setup = 1; setup <= COVER_SWEEP && !found; setup++) begin
-    cover_filler();
+    cover_idle();
     reg_read(REG_LINE_MASK, previous);
     line_cmd(previous[line] ? CMD_UNMASK : CMD_MASK, line_set_t'(1 << line));
     cover_idle();
@@ -217,7 +196,10 @@ task automatic cover_find_boundary(input int unsigned tones, input int unsigned 
   end
   cover_idle();
   if (!found) fail("no boundary found in the sweep of LINE_MASK reads");
-  else $display("symbol boundary %0d cycles after the first beat", offset);
+  else if (offset != COVER_BOUNDARY_DELAY) begin
+    fail($sformatf("symbol boundary %0d cycles after the first beat, %0d specified", offset,
+                   COVER_BOUNDARY_DELAY));
+  end
 endtask
 
 // ============================================================================
@@ -227,15 +209,16 @@ task automatic test_cover_cmd_pairs();
   int unsigned        tones;
   logic        [31:0] value;
 
+  bit                 raised;
+
   tones = min_int(COVER_TONES, MAX_TONES);
   set_tone_count(tones);
 
   // two mask commands, the second refused
   line_cmd(CMD_MASK, 16'h0004);
   line_cmd(CMD_UNMASK, 16'h0004);
-  repeat (COVER_EVENT_WAIT) @(posedge tb.clk);
-  reg_read(REG_EVENT_STATUS, value);
-  if (!value[EVENT_CMD_ERROR]) fail("UNMASK after a pending MASK raised no CMD_ERROR");
+  cover_cmd_error(raised);
+  if (!raised) fail("UNMASK after a pending MASK raised no CMD_ERROR");
   reg_read(REG_LINE_PENDING, value);
   reg_write(REG_EVENT_STATUS, 32'(1 << EVENT_CMD_ERROR));
 
@@ -244,16 +227,14 @@ task automatic test_cover_cmd_pairs();
   line_cmd(CMD_MASK, 16'h0008);
   line_cmd(CMD_MASK, 16'h0010);
   line_cmd(CMD_REJOIN, 16'h0010);
-  repeat (COVER_EVENT_WAIT) @(posedge tb.clk);
-  reg_read(REG_EVENT_STATUS, value);
-  if (value[EVENT_CMD_ERROR]) fail("a mask and a state command for one line were refused");
+  cover_cmd_error(raised);
+  if (raised) fail("a mask and a state command for one line were refused");
 
   // two state commands, the second refused
   line_cmd(CMD_REJOIN, 16'h0020);
   line_cmd(CMD_LEAVE, 16'h0020);
-  repeat (COVER_EVENT_WAIT) @(posedge tb.clk);
-  reg_read(REG_EVENT_STATUS, value);
-  if (!value[EVENT_CMD_ERROR]) fail("LEAVE after a pending REJOIN raised no CMD_ERROR");
+  cover_cmd_error(raised);
+  if (!raised) fail("LEAVE after a pending REJOIN raised no CMD_ERROR");
   reg_read(REG_LINE_PENDING, value);
   if (value[5:2] != 4'b1111) fail($sformatf("LINE_PENDING 0x%04h before the boundary", value));
 
@@ -387,7 +368,7 @@ task automatic test_cover_counter_clear();
   cover_find_boundary(tones, 7, offset);
 
   foreach (deltas[i]) begin
-    cover_filler();
+    cover_idle();
     cover_plan(first);
     fork
       cover_send_at(first, tones, ALL_LINES, FRAME_OK, 0);
@@ -434,7 +415,7 @@ task automatic test_cover_cmd_boundary();
   cover_find_boundary(tones, 7, offset);
 
   foreach (deltas[i]) begin
-    cover_filler();
+    cover_idle();
     reg_read(REG_LINE_MASK, mask_before);
     op = mask_before[0] ? CMD_UNMASK : CMD_MASK;
     cover_plan(first);
@@ -457,7 +438,7 @@ task automatic test_cover_cmd_boundary();
     end
 
     // the next boundary leaves every command acted on
-    cover_symbols_send(1);
+    send_data_symbols(1, tones, ALL_LINES, DATA_RANDOM);
     wait_traffic();
     reg_read(REG_LINE_MASK, value);
     reg_read(REG_LINE_PENDING, pending);
@@ -491,15 +472,13 @@ task automatic test_cover_scale_activation();
   foreach (deltas[i]) begin
     if (i != 0) begin
       apply_reset(8);
-      cover_reset_cycle = tb.cycle;
-      cover_symbols     = 0;
-      next_symbol       = 1;
+      next_symbol = 1;
     end
     set_tone_count(tones);
     watch_epochs = 1'b0;
     cover_find_boundary(tones, 7, offset);
 
-    cover_filler();
+    cover_idle();
     line_cmd(CMD_REJOIN, 16'h0040);
     cover_plan(first);
     fork
@@ -526,7 +505,7 @@ task automatic test_cover_scale_activation();
     // refused with a line in service
     reg_write(REG_TONE_SCALE0, 32'h0000_0005);
     if (!last_slverr) fail("TONE_SCALE write with an ACTIVE line accepted");
-    cover_symbols_send(1);
+    send_data_symbols(1, tones, ALL_LINES, DATA_RANDOM);
     wait_traffic();
   end
   watch_epochs = 1'b1;
@@ -644,7 +623,7 @@ task automatic test_cover_error_host_tap();
   watch_epochs = 1'b0;
 
   for (int unsigned offset = 0; offset < COVER_ERROR_SWEEP; offset++) begin
-    cover_filler();
+    cover_idle();
     for (int part = 0; part < DATA_W / 32; part++) word[32*part+:32] = rng_next(rng);
     reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_TAP, spare));
     for (int part = 0; part < NUM_HOST_DATA_REGS; part++) begin

@@ -144,10 +144,8 @@ endtask
 // ============================================================================
 // The HOST_CMD write is aimed just after the canceller's read of the tone's
 // first word, and names a word that the canceller reads later in the same
-// tone. The model applies a host write at once, so the bus access bypasses
-// it and the write is handed to the model once the symbol has left, which is
-// where the specified outcome places it for that symbol: the tone leaves
-// with the old word and the next symbol uses the new one.
+// tone. The tone leaves with the old word and the next symbol uses the new
+// one, which the model checks.
 task automatic test_cover2_host_flight();
   int unsigned                  tones;
   int unsigned                  targets      [2][2];
@@ -162,7 +160,6 @@ task automatic test_cover2_host_flight();
   longint unsigned              host_written;
   longint unsigned              unused;
   logic            [DATA_W-1:0] word;
-  logic            [      31:0] value;
   bit                           seen;
   bit                           error;
 
@@ -192,11 +189,11 @@ task automatic test_cover2_host_flight();
       begin
         cover2_wait_access(1'b0, tone * COEF_STRIDE, first_read, seen);
         command = first_read + 3;
-        cover_write_at(command, REG_HOST_CMD, 32'd1, 1'b0, error);
+        cover_write_at(command, REG_HOST_CMD, 32'd1, 1'b1, error);
       end
     join
     if (error) fail($sformatf("host write to tone %0d in flight refused", tone));
-    do reg_observe(REG_HOST_STATUS, value); while (!value[HOST_STATUS_DONE] && tb.rst_n);
+    host_wait();
     wait_traffic();
     cover2_logging = 1'b0;
 
@@ -218,9 +215,6 @@ task automatic test_cover2_host_flight();
     $display("tone %0d word %0d: HOST_CMD in cycle %0d, word read in %0d, written in %0d", tone,
              word_index, command, word_read, host_written);
 
-    // the write as the model takes it, and the word in the RAM
-    check_write(REG_HOST_CMD, 32'd1, 4'hF, error);
-    host_wait();
     if (tb.u_coef_ram.peek(address) !== word) begin
       fail($sformatf("tone %0d word %0d does not hold the host word", tone, word_index));
     end
@@ -333,6 +327,7 @@ task automatic test_cover2_commit_race();
   longint unsigned reads_first;
   longint unsigned first;
   longint unsigned delay;
+  longint unsigned start;
   longint unsigned unused;
   int unsigned     symbol;
   int unsigned     count;
@@ -459,13 +454,12 @@ task automatic test_cover2_collapse_cmd();
   line_cmd(CMD_REJOIN, steady | line_bit);
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_LEAVE_DISORDER));
   watch_epochs = 1'b0;
-  cover_warm_up(tones);
 
   last_taken    = -1000;
   first_refused = 1000;
   for (int trial = -1; trial <= COVER2_COLLAPSE_EARLY + COVER2_COLLAPSE_LATE; trial++) begin
     cover2_restore_line(line, steady);
-    cover_filler();
+    cover_idle();
     cover_plan(first);
 
     // the first trial only measures the rise of irq
@@ -510,7 +504,6 @@ task automatic test_cover2_collapse_cmd();
 
     // the model's verdict and the line's state after the next boundary
     case_symbol(data_symbol(), '0, 0, 0, steady);
-    cover_symbols++;
     wait_traffic();
     reg_read(REG_EVENT_STATUS, value);
     case_state(line, LINE_FROZEN, "collapse after a LEAVE");
@@ -537,7 +530,6 @@ task automatic cover2_send_silent_at(input longint unsigned first_cycle, input l
   cover_until(first_cycle - 1, late);
   if (late) fail($sformatf("symbol cannot start in cycle %0d", first_cycle));
   case_symbol(data_symbol(), silent, 0, 0, steady);
-  cover_symbols++;
   @(negedge tb.clk);
   if (!(tb.s_axis_tvalid && tb.s_axis_tready)) begin
     fail($sformatf("first beat not accepted in cycle %0d", first_cycle));
@@ -554,7 +546,6 @@ task automatic cover2_restore_line(input int unsigned line, input line_set_t ste
   symbols = 0;
   while (((cover2_model_fold_set() >> line) & 1) != 0 && symbols < COVER2_FOLD_SYMBOLS) begin
     case_symbol(data_symbol(), '0, 0, 0, steady);
-    cover_symbols++;
     symbols++;
     wait_traffic();
   end
@@ -562,7 +553,6 @@ task automatic cover2_restore_line(input int unsigned line, input line_set_t ste
   if (value[line]) fail($sformatf("line %0d still in the fold set", line));
   line_cmd(CMD_REJOIN, line_set_t'(1 << line));
   case_symbol(data_symbol(), '0, 0, 0, steady);
-  cover_symbols++;
   wait_traffic();
   case_state(line, LINE_ACTIVE, "REJOIN after the fold boundary");
 endtask
