@@ -228,9 +228,19 @@ module cwk_vce_line_ctrl_chk
   a_join_refused_in_fold :
   assert property (@(posedge clk) disable iff (!rst_n)
     reg_lc_cmd_valid && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN) &&
-      (reg_lc_cmd_lines & ((ing_lc_sym_start ? '0 : lc_reg_fold) | folding_q) & BUILT_LINES)
-      != '0 |-> cmd_refuse)
+      !ing_lc_sym_start && (reg_lc_cmd_lines & (lc_reg_fold | folding_q) & BUILT_LINES) != '0
+      |-> cmd_refuse)
   else $error("JOIN or REJOIN accepted for a line in the fold set or being folded");
+
+  // In a boundary cycle the command is checked against the fold set and the
+  // folded line that the boundary leaves, which show in the next cycle.
+  a_join_refused_in_fold_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_lc_cmd_valid && (reg_lc_cmd_op == CMD_JOIN || reg_lc_cmd_op == CMD_REJOIN) &&
+      ing_lc_sym_start && !cmd_refuse
+      |=> ($past(reg_lc_cmd_lines) & (lc_reg_fold | folding_q | $past(folding_q)) &
+           BUILT_LINES) == '0)
+  else $error("JOIN or REJOIN accepted in a boundary for a line that the boundary leaves folded");
   // verilog_format: on
 
   if (!JOIN_EN) begin : g_no_batch
