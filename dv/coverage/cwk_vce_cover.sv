@@ -95,8 +95,8 @@ module cwk_vce_cover
   input logic [FLIGHT_SLOTS-1:0]             flight_valid,
   input logic [FLIGHT_SLOTS-1:0][TONE_W-1:0] flight_tone,
   input logic                                commit_pending,
-  input logic                                commit_burst,
-  input logic [      TONE_W-1:0]             commit_tone,
+  input logic                                commit_req,
+  input logic [      TONE_W-1:0]             commit_req_tone,
   input logic                                host_waiting,
   input logic                                host_write,
   input logic                                host_ram,
@@ -348,10 +348,11 @@ module cwk_vce_cover
   c_meet_commit_pending_first_beat :
   cover property (admit_valid && admit_tone_first && admit_commit_hit);
 
-  // The grant counts this cycle's flight start, so the beat passes.
+  // The request is taken as pending in the cycle the first beat passes, so
+  // the beat passes and the grant waits for the tone to leave flight.
   c_meet_commit_race_first_beat :
-  cover property (commit_pending && !commit_burst && ing_store_flight_start
-                  && ing_store_flight_tone == commit_tone);
+  cover property (commit_req && !commit_pending && ing_store_flight_start
+                  && ing_store_flight_tone == commit_req_tone);
 
   c_meet_error_write_host_tap :
   cover property (host_waiting && host_write && host_ram && ef_store_wr_en);
@@ -568,8 +569,8 @@ bind cwk_vce cwk_vce_cover u_cover (
   .flight_valid          (u_coef_store.flight_all_valid),
   .flight_tone           (u_coef_store.flight_all_tone),
   .commit_pending        (u_coef_store.u_flight.pending_q),
-  .commit_burst          (u_coef_store.u_flight.burst_q),
-  .commit_tone           (u_coef_store.u_flight.pending_tone_q),
+  .commit_req            (upd_store_commit_req),
+  .commit_req_tone       (upd_store_commit_tone),
   .host_waiting          (u_coef_store.u_host.host_waiting),
   .host_write            (reg_store_host_write),
   .host_ram              (reg_store_host_ram),

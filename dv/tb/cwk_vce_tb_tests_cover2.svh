@@ -10,6 +10,7 @@ localparam int COVER2_MAGNITUDE = 2048;
 localparam int COVER2_PORT_LIMIT = 20_000;
 localparam int COVER2_RACE_EARLY = 24;
 localparam int COVER2_RACE_LATE = 16;
+localparam int COVER2_RACE_PHASES = 4;
 localparam int COVER2_COLLAPSE_EARLY = 12;
 localparam int COVER2_COLLAPSE_LATE = 2;
 localparam int COVER2_FOLD_SYMBOLS = 24;
@@ -315,10 +316,12 @@ endtask
 // Commit ready in the cycle of the tone's first beat
 // ============================================================================
 // The first commit write of tone 0 after a sync symbol is measured on an
-// idle block, and a data symbol is then started at offsets around it. A
-// first beat before the race, or at it, passes with the old tag and the
-// commit waits for the tone to leave flight. A later one is held and leaves
-// with the new tag. The model checks the data against the tag seen.
+// idle block, and a data symbol is then started at offsets around it, with
+// the sync symbol itself started at several phases from the falling edge
+// seen, so the pass's slots shift against the data symbol. A first beat
+// before the race, or at it, passes with the old tag and the commit waits for
+// the tone to leave flight. A later one is held and leaves with the new tag.
+// The model checks the data against the tag seen.
 task automatic test_cover2_commit_race();
   longint unsigned last_in;
   longint unsigned commit;
@@ -356,58 +359,61 @@ task automatic test_cover2_commit_race();
   wait_pass_done(PASS_BOUND);
   wait_traffic();
 
-  first_new = COVER2_RACE_LATE + 1;
-  old_seen  = 0;
-  new_seen  = 0;
-  for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
-    watch_epochs = 1'b0;
-    old_tag      = cwk_model_epoch();
-    cover2_log_start();
-    fork
-      case_symbol(sync_symbol());
-      begin
-        cover2_wait_last(1'b0, last_in);
-        first = last_in + delay + longint'(offset);
-        cover_until(first - 1, late);
-        if (late)
-          fail($sformatf("offset %0d: data symbol cannot start in cycle %0d", offset, first));
-        symbol = data_symbol();
-        send_symbol(symbol, case_tones, ALL_LINES, DATA_RANDOM);
-        cover_symbols++;
-      end
-    join
-    wait_traffic();
-    watch_epochs = 1'b1;
-    wait_pass_done(PASS_BOUND);
-    cover2_logging = 1'b0;
+  old_seen = 0;
+  new_seen = 0;
+  for (int phase = 0; phase < COVER2_RACE_PHASES; phase++) begin
+    first_new = COVER2_RACE_LATE + 1;
+    for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
+      watch_epochs = 1'b0;
+      old_tag      = cwk_model_epoch();
+      cover2_log_start();
+      cover_plan(start);
+      cover_until(start + longint'(phase), late);
+      fork
+        case_symbol(sync_symbol());
+        begin
+          cover2_wait_last(1'b0, last_in);
+          first = last_in + delay + longint'(offset);
+          cover_until(first - 1, late);
+          if (late)
+            fail($sformatf("offset %0d: data symbol cannot start in cycle %0d", offset, first));
+          symbol = data_symbol();
+          send_symbol(symbol, case_tones, ALL_LINES, DATA_RANDOM);
+        end
+      join
+      wait_traffic();
+      watch_epochs = 1'b1;
+      wait_pass_done(PASS_BOUND);
+      cover2_logging = 1'b0;
 
-    // tag of tone 0 and the order of its reads and commit
-    tag = cover2_tag(symbol, 0);
-    cover2_span(1'b1, 0, COEF_WORDS - 1, last_in, tb.cycle, commit, commit_last, count);
-    cover2_span(1'b0, 0, COEF_WORDS - 1, first, tb.cycle, reads_first, reads_last, count);
-    if (tag == old_tag) begin
-      old_seen++;
-      if (offset > first_new) fail($sformatf("offset %0d: old tag after a new one", offset));
-      if (commit <= reads_last) begin
-        fail($sformatf(
-             "offset %0d: old tag, yet the commit started in cycle %0d before the last read in %0d",
-             offset,
-             commit,
-             reads_last
-             ));
+      // tag of tone 0 and the order of its reads and commit
+      tag = cover2_tag(symbol, 0);
+      cover2_span(1'b1, 0, COEF_WORDS - 1, last_in, tb.cycle, commit, commit_last, count);
+      cover2_span(1'b0, 0, COEF_WORDS - 1, first, tb.cycle, reads_first, reads_last, count);
+      if (tag == old_tag) begin
+        old_seen++;
+        if (offset > first_new) fail($sformatf("offset %0d: old tag after a new one", offset));
+        if (commit <= reads_last) begin
+          fail($sformatf(
+               "offset %0d: old tag, yet the commit started in cycle %0d before the last read in %0d",
+               offset,
+               commit,
+               reads_last
+               ));
+        end
+      end else if (tag == (old_tag + 1) % 256) begin
+        new_seen++;
+        if (first_new > offset) first_new = offset;
+        cover2_span(1'b0, 0, COEF_WORDS - 1, commit_last, tb.cycle, reads_first, unused, count);
+        if (count < COEF_WORDS) begin
+          fail($sformatf("offset %0d: new tag, yet tone 0 was read within its commit", offset));
+        end
+      end else begin
+        fail($sformatf("offset %0d: tone 0 left with tag %0d, epoch %0d", offset, tag, old_tag));
       end
-    end else if (tag == (old_tag + 1) % 256) begin
-      new_seen++;
-      if (first_new > offset) first_new = offset;
-      cover2_span(1'b0, 0, COEF_WORDS - 1, commit_last, tb.cycle, reads_first, unused, count);
-      if (count < COEF_WORDS) begin
-        fail($sformatf("offset %0d: new tag, yet tone 0 was read within its commit", offset));
-      end
-    end else begin
-      fail($sformatf("offset %0d: tone 0 left with tag %0d, epoch %0d", offset, tag, old_tag));
     end
+    $display("phase %0d: tone 0 kept the old tag up to offset %0d", phase, first_new - 1);
   end
-  $display("tone 0 kept the old tag up to offset %0d", first_new - 1);
   if (old_seen == 0 || new_seen == 0) begin
     fail($sformatf("the sweep saw %0d old and %0d new tags, so no race was met", old_seen, new_seen
          ));
