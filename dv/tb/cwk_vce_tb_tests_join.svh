@@ -29,6 +29,7 @@ localparam logic [31:0] SCALES_FLAT = 32'h0000_4444;
 localparam line_set_t JOINERS_BESIDE = line_set_t'(3 << (NUM_LINES - 2));
 
 logic [31:0] join_scales = '0;
+int unsigned join_last_symbol;
 
 typedef struct {
   int  join_syncs;
@@ -166,6 +167,7 @@ task automatic join_sync();
   line_set_t   effective;
   line_set_t   joining;
   symbol = sync_symbol();
+  join_last_symbol = symbol;
   send_chan_symbol(symbol);
   wait_traffic();
   effective = line_set_t'(cwk_model_effective());
@@ -357,12 +359,84 @@ task automatic test_join_strong();
   join_report("join_strong", result, 1'b1);
 endtask
 
+// Accepted rows of every line, from LINE_STATS
+task automatic join_accepted(output int unsigned counts[NUM_LINES]);
+  logic [31:0] value;
+  for (int line = 0; line < NUM_LINES; line++) begin
+    reg_read(REG_LINE_STATS + 12'(32 * line + STAT_ACCEPTED_COUNT), value);
+    counts[line] = value;
+  end
+endtask
+
+// Two lines join beside the others while impulses 20 dB above the error
+// floor hit the in-service lines on 10 % of sync symbols. No row hit by an
+// impulse may be accepted during the batch, and the batch must complete.
+task automatic test_join_impulse();
+  line_set_t            service;
+  line_set_t            effective;
+  logic        [  31:0] value;
+  int unsigned          accepted_before[NUM_LINES];
+  int unsigned          accepted_after [NUM_LINES];
+  int unsigned          hits;
+  int unsigned          accepted_hits;
+  int                   join_syncs;
+  real                  floor_db;
+
+  service = ALL_LINES & ~JOINERS_BESIDE;
+  join_bring_up(seed + 600, -45.0, -25.0, SCALES_FLAT, 1'b0, service);
+  cwk_chan_set_silent(int'(JOINERS_BESIDE));
+  for (int i = 0; i < SEEDING_SYNCS + WALSH_PERIOD; i++) join_sync();
+  cwk_chan_set_silent(0);
+  floor_db = 0.0;
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (service[line]) floor_db += cwk_chan_dbl_energy_db(line);
+  end
+  floor_db = floor_db / real'($countones(service));
+  cwk_chan_set_impulse(int'(service), IMPULSE_SHARE, floor_db + IMPULSE_ABOVE_DB);
+
+  reg_write(REG_EVENT_STATUS, 32'hFF);
+  line_cmd(CMD_JOIN, JOINERS_BESIDE);
+  if (last_slverr) fail("LINE_CMD JOIN answered with PSLVERR");
+
+  hits          = 0;
+  accepted_hits = 0;
+  join_syncs    = -1;
+  for (int round = 1; round <= JOIN_SYNC_LIMIT && join_syncs < 0; round++) begin
+    join_accepted(accepted_before);
+    join_sync();
+    effective = line_set_t'(cwk_model_effective());
+    join_accepted(accepted_after);
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (!service[line] || !effective[line]) continue;
+      if (cwk_chan_impulse_hit(int'(join_last_symbol), line) == 0) continue;
+      hits++;
+      if (accepted_after[line] != accepted_before[line]) begin
+        accepted_hits++;
+        fail($sformatf("round %0d: impulse row of line %0d accepted during the batch", round,
+                       line));
+      end
+    end
+    reg_read(REG_LINE_STATE, value);
+    if (lines_in_state(value, JOINERS_BESIDE, LINE_ACTIVE)) join_syncs = round - 1;
+  end
+  cwk_chan_set_impulse(0, 0.0, 0.0);
+
+  $display(
+      "RESULT join_impulse join_syncs=%0d limit_syncs=%0d impulse_rows=%0d accepted_impulse_rows=%0d floor_db=%0.2f impulse_db=%0.2f",
+      join_syncs, SEEDING_SYNCS + BATCH_PASS_LIMIT, hits, accepted_hits, floor_db,
+      floor_db + IMPULSE_ABOVE_DB);
+  if (hits == 0) fail("no impulse hit an in-service row during the batch");
+  if (join_syncs < 0) fail($sformatf("joiners not ACTIVE after %0d sync symbols", JOIN_SYNC_LIMIT));
+  check_coef_image(JOIN_TONES);
+endtask
+
 task automatic dispatch_join(input string name, output bit found);
   found = 1'b1;
   case (name)
     "join_accept_scales": test_join_accept_scales();
     "join_beside":        test_join_beside();
     "join_strong":        test_join_strong();
+    "join_impulse":       test_join_impulse();
     default:              found = 1'b0;
   endcase
 endtask
