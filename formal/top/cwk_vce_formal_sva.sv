@@ -53,7 +53,8 @@ module cwk_vce_formal_sva
 
     // verdicts, which the proofs take as free inputs
     input logic     mon_upd_valid,
-    input verdict_t mon_upd_verdict
+    input verdict_t mon_upd_verdict,
+    input logic     upd_all_pass_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -334,6 +335,29 @@ module cwk_vce_formal_sva
   a_progress_host :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
 
+  // The progress proofs take every verdict VERDICT_GAP or more cycles after
+  // the last cycle of a pass, so each test checks that its source keeps that.
+  localparam int VERDICT_GAP = 256;
+  localparam int GAP_W = $clog2(VERDICT_GAP + 1);
+
+  logic [GAP_W-1:0] since_pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pass_q <= GAP_W'(VERDICT_GAP);
+    end else if (upd_all_pass_active) begin
+      since_pass_q <= '0;
+    end else if (since_pass_q != GAP_W'(VERDICT_GAP)) begin
+      since_pass_q <= since_pass_q + GAP_W'(1);
+    end
+  end
+
+  a_verdict_after_pass_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> since_pass_q == GAP_W'(VERDICT_GAP))
+  else $error("verdict %0d cycles after a pass, under the %0d the progress proofs take",
+              since_pass_q, VERDICT_GAP);
+
   // ==========================================================================
   // Verdicts as the proofs take them
   // ==========================================================================
@@ -387,5 +411,6 @@ bind cwk_vce cwk_vce_formal_sva u_formal_sva (
     .reg_store_host_req    (reg_store_host_req),
     .store_reg_host_done   (store_reg_host_done),
     .mon_upd_valid         (mon_upd_valid),
-    .mon_upd_verdict       (mon_upd_verdict)
+    .mon_upd_verdict       (mon_upd_verdict),
+    .upd_all_pass_active   (upd_all_pass_active)
 );

@@ -107,29 +107,6 @@ module cwk_vce_updater_chk
     upd_all_pass_active ##1 !upd_all_pass_active |-> upd_store_pass_done)
   else $error("pass ended without its done pulse");
 
-  // The progress proofs take every verdict at least VERDICT_GAP cycles after
-  // the last cycle of a pass, so every test checks that their sources do so.
-  localparam int VERDICT_GAP = 256;
-  localparam int GAP_W = $clog2(VERDICT_GAP + 1);
-
-  logic [GAP_W-1:0] since_pass_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_pass_q <= GAP_W'(VERDICT_GAP);
-    end else if (upd_all_pass_active) begin
-      since_pass_q <= '0;
-    end else if (since_pass_q != GAP_W'(VERDICT_GAP)) begin
-      since_pass_q <= since_pass_q + GAP_W'(1);
-    end
-  end
-
-  a_verdict_after_pass_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mon_upd_valid |-> since_pass_q == GAP_W'(VERDICT_GAP))
-  else $error("verdict %0d cycles after a pass, under the %0d the progress proofs take",
-              since_pass_q, VERDICT_GAP);
-
   // --------------------------------------------------------------------------
   // Fold passes
   // --------------------------------------------------------------------------
