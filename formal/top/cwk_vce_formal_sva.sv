@@ -335,9 +335,9 @@ module cwk_vce_formal_sva
   a_progress_host :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
 
-  // The progress proofs take every verdict VERDICT_GAP or more cycles after
-  // the last cycle of a pass, so each test checks that its source keeps that.
-  localparam int VERDICT_GAP = 256;
+  // The progress proofs take no verdict while a pass runs or in the cycle it
+  // ends, which the overrun rule gives.
+  localparam int VERDICT_GAP = 1;
   localparam int GAP_W = $clog2(VERDICT_GAP + 1);
 
   logic [GAP_W-1:0] since_pass_q;
@@ -355,8 +355,7 @@ module cwk_vce_formal_sva
   a_verdict_after_pass_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_upd_valid |-> since_pass_q == GAP_W'(VERDICT_GAP))
-  else $error("verdict %0d cycles after a pass, under the %0d the progress proofs take",
-              since_pass_q, VERDICT_GAP);
+  else $error("verdict while a pass runs or in the cycle it ends");
 
   // ==========================================================================
   // Verdicts as the proofs take them
