@@ -277,10 +277,11 @@ module cwk_vce_formal
   end
 
 `ifdef CWK_VCE_FORMAL_BUSY
-  // The free verdict never comes while a pass runs or in the cycle it ends,
-  // as the monitor's own verdicts never do: a sync symbol whose first result
-  // meets a running pass overruns and sends none.
-  localparam int VERDICT_GAP = 1;
+  // The progress tasks take a source whose symbol index steps by one, so
+  // verdicts come a sync period apart, at least 16 symbols of 4 tones of 8
+  // cycles here. The harness keeps a verdict VERDICT_GAP cycles after a pass,
+  // because back-to-back passes hold a host tap write without bound.
+  localparam int VERDICT_GAP = 256;
   localparam int GAP_W = $clog2(VERDICT_GAP + 1);
 
   logic [GAP_W-1:0] since_pass_q;

@@ -335,8 +335,8 @@ module cwk_vce_formal_sva
   a_progress_host :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
 
-  // The progress proofs take no verdict while a pass runs or in the cycle it
-  // ends, which the overrun rule gives.
+  // No verdict while a pass runs or in the cycle it ends, because a sync
+  // symbol whose first result meets a running pass overruns and sends none.
   localparam int VERDICT_GAP = 1;
   localparam int GAP_W = $clog2(VERDICT_GAP + 1);
 
