@@ -55,6 +55,14 @@ of a tone for the lanes also needs ``egr_ing_free`` of at least G,
 a symbol also needs ``lc_ing_sym_ready``. Because the order FIFO is the only
 credit, egress backpressure stops admission and never stalls the lanes.
 
+Every beat takes SYNC_LOG2 with it from the port register or the skid entry,
+as the register stood in its acceptance cycle. The beat that starts a symbol
+classifies itself with its own value, and the later beats of the symbol use
+the value the starting beat brought. ``ing_all_sym_sync_log2`` gives that
+value from the boundary cycle on and changes only at a boundary, so the line
+controller's fold test and the error former's Walsh index use the same
+period as the ingress sync check.
+
 2.2 Slots
 ---------
 
@@ -78,11 +86,13 @@ its own; the four lanes share one coefficient read at address
 t x S + b x (4G-1) + c, issued RAM_RD_LAT cycles before the lanes need it.
 Every tone is followed by one cycle with no coefficient read.
 
-``canc_ing_lanes_free`` is a registered pulse. When it is high in cycle a, a
-first beat admitted in cycle a finds the lanes and the free cycle done when it
-arrives in cycle a + CANC_LEAD. Because the canceller does not see admissions,
-it holds the flag low for CANC_LEAD cycles after each pulse, and it is low
-while the open tone still expects a beat. The ingress holds a beat that opens a
+``canc_ing_lanes_free`` is registered. When it is high in cycle a, a first
+beat admitted in cycle a finds the lanes and the free cycle done when it
+arrives in cycle a + CANC_LEAD. The canceller sees each such admission on
+``ing_canc_tone_admit`` (the flight start) and holds the flag low from the
+admission until the tone's slot arrives, and it is low while the open tone
+still expects a beat. With the lanes idle the flag stays high, so a first beat
+on an idle block is admitted in the cycle after its acceptance. The ingress holds a beat that opens a
 tone at the port until its own estimate of the lanes' remaining work is at most
 five cycles, so a source that never pauses does not queue tones inside the
 block.
@@ -225,7 +235,7 @@ boundary. Reset clears it.
 A boundary is a fold boundary when its symbol index modulo 2^SYNC_LOG2 is a
 nonzero multiple of 8. The index is taken from the order entry that the
 ingress pushes with the boundary beat (``ing_lc_sym_index``), and SYNC_LOG2
-from the configuration record in the same cycle. At a fold boundary, after
+is the symbol's own (``ing_lc_sym_sync_log2``). At a fold boundary, after
 the boundary's own operations, the controller takes the lowest line L of the
 fold set when ``upd_lc_busy`` is low and no start is already on its way.
 ``upd_lc_busy`` is high while a pass runs and in the cycle a verdict starts

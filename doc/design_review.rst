@@ -18,7 +18,8 @@ not yet been written. Case S7 was found by the reference model while the
 robustness target was measured. Case J1 was found by the top-level join
 acceptance test. Cases L1 to L7 come from the review of the leave fold
 (interface Section 8.8), which was added after the other line's residual was
-found to rise 15.35 dB after a disorderly leave.
+found to rise 15.35 dB after a disorderly leave. Cases J2, T1 and T2 come
+from the code review of the landed design.
 
 .. table:: Review findings
 
@@ -68,6 +69,10 @@ found to rise 15.35 dB after a disorderly leave.
    J1     Serious    A join batch never completes when the impulse gate refuses    A batch completes at its 48th pass at the latest, and the     Top-level test join_strong (seed 1), updater unit test of
                      an in-service row on every odd Walsh index, and JOIN and      joining entries of incomplete rows are zeroed                 the pass bound
                      REJOIN stay refused
+   J2     Serious    While lines join, their uncancelled pilots make an in-        None yet. The gate sees only the row's error energy, and      Top-level tests join_strong (seed 1, listed as failing) and
+                     service row's error energy depend on the Walsh index, and     within a Walsh period no statistic it has separates the       join_impulse
+                     with strong couplings the gate refuses the row on every       joiners' term from an impulse. Listed in the known-issues
+                     other index for the whole batch                               list
    L1     Serious    The line and set of a fold depend on the cycle in which the   A fold starts only at a fold boundary, at symbol offsets in   Model self-test of fold boundaries, line controller unit
                      previous pass ended, which the reference model cannot see     the sync period that are nonzero multiples of 8               test; top-level test robust
    L2     Serious    A fold started at a sync boundary, or one that runs into the  Fold boundaries lie 8 or more symbols from every sync         Model self-test of fold boundaries at sync periods 16 and
@@ -82,6 +87,14 @@ found to rise 15.35 dB after a disorderly leave.
                      of about -40 dB                                               it. An unfold pass was judged not worth its control logic
    L7     Minor      A fold with fewer than two other lines changes nothing but    Such a fold runs no pass and the line leaves the fold set     Model self-test of a fold with one other line
                      still runs a pass
+   T1     Minor      A SYNC_PERIOD write in a boundary cycle is seen by the line   Every beat takes SYNC_LOG2 at its acceptance, and the value   Top-level test timing_sync_period: the write swept from 4
+                     controller at once and by the ingress a cycle later, so a     of the first beat holds for the whole symbol in every unit    cycles before to 4 after the first beat's acceptance, the
+                     symbol can pass as a sync symbol and still be taken as a                                                                    symbol well formed and folded under the new period only
+                     fold boundary
+   T2     Minor      The boundary on an idle block follows the first beat by 1 to  The lanes-free flag is a level that drops only on an          Top-level tests timing_cmd_error (reads set up 2 to 6 cycles
+                     8 cycles with the arrival cycle modulo 8, and the CMD_ERROR   admission, so the boundary is the cycle after acceptance.     after the command) and the cover tests, which check the
+                     delay is not stated, so tests and software cannot aim at a    The specification states both delays                          boundary at one cycle after acceptance
+                     boundary
    =====  =========  ============================================================  ============================================================  ============================================================
 
 2 Rules from the Second Review

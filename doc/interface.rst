@@ -270,7 +270,8 @@ in error when any of these holds:
 - TLAST is set on a beat other than group G-1 of tone N-1, or is missing there;
 - its symbol index, sync flag or line-valid mask differs from the symbol's
   first beat;
-- its sync flag differs from ``symbol mod 2^SYNC_LOG2 == 0``.
+- its sync flag differs from ``symbol mod 2^SYNC_LOG2 == 0``, with the
+  symbol's own sync period (Section 8.1).
 
 Tones complete before the first error are cancelled normally. From the first
 error to the end of the symbol, the beats of the tone in progress and all later
@@ -300,10 +301,13 @@ symbol's line-valid mask. Reset puts every line in IDLE and clears every mask
 bit. Lines at or above NUM_LINES stay IDLE and are never effective.
 
 The symbol boundary is the cycle in which the first beat of a symbol passes
-the ingress checks. It follows the beat's acceptance at the port by a few
-cycles, or longer when the lanes are busy or when the previous symbol's
-collapse counts are not yet final. The effective set is formed at the boundary
-and holds for the whole symbol.
+the ingress checks. It is exactly the cycle after the beat's acceptance at the
+port when the previous symbol ended with TLAST, every beat of the earlier
+symbols has been accepted at the egress port and no update pass runs. It is
+never the acceptance cycle itself, and it comes later while the lanes finish
+earlier tones, the previous symbol's collapse counts are not yet final, the
+egress order buffer is full or a commit of tone 0 is pending. The effective
+set is formed at the boundary and holds for the whole symbol.
 
 7.2 Commands
 ------------
@@ -315,7 +319,10 @@ boundary and any collapse of that cycle. The command then acts at the next
 symbol boundary, which is the first boundary two or more cycles after the
 access phase. A command that names a line for which the command is illegal, or
 a line that already has an operation of the same kind pending (state or mask),
-is refused whole. It then raises the CMD_ERROR event and changes nothing. Line
+is refused whole. It then raises the CMD_ERROR event and changes nothing.
+The event is raised in the second cycle after the access phase, so a read of
+EVENT_STATUS whose setup phase is three or more cycles after the access phase
+shows the bit, an earlier one does not, and ``irq`` follows one cycle later. Line
 bits at or above NUM_LINES are ignored, and a command that names no other line
 is legal and has no effect. A LINE_CMD write refused with PSLVERR (Section 9.3)
 is not a command and raises no event.
@@ -409,6 +416,12 @@ Walsh-Hadamard matrix, -1 when the number of set bits of i AND k is odd and +1
 otherwise. The Walsh index k is bits [SYNC_LOG2+3:SYNC_LOG2] of the symbol
 index.
 
+The sync period of a symbol is the value of SYNC_PERIOD in the cycle its first
+beat is accepted at the port. A write takes effect at the end of its access
+phase, so a first beat accepted in the access phase cycle still takes the old
+period. The sync flag check of every beat of the symbol (Section 6), its Walsh
+index and the fold boundary test (Section 8.8) all use this one value.
+
 q(t) = qr + j qi with qr, qi in {+1, -1} comes from a 23-bit Fibonacci LFSR
 with polynomial x^23 + x^18 + 1. At tone 0 of every sync symbol the state is
 loaded with PILOT_SEED. A step shifts the state left by one and inserts
@@ -416,9 +429,9 @@ state[22] XOR state[17] at bit 0, and that inserted bit is the step's output.
 Tone t takes steps 2t+1 and 2t+2. Output 1 of the first gives qr = -1, output
 1 of the second gives qi = -1.
 
-PILOT_SEED, PILOT_SHIFT, SYNC_PERIOD, CLIP_TRACK and CLIP_JOIN are read while
-the errors of a sync symbol are formed, so software must change them only
-between sync symbols.
+PILOT_SEED, PILOT_SHIFT, CLIP_TRACK and CLIP_JOIN are read while the errors
+of a sync symbol are formed, so software must change them only between sync
+symbols.
 
 8.2 Errors
 ----------
@@ -880,7 +893,11 @@ that the running pass has read and not yet committed, waits until the tone
 leaves flight and its commit ends, so the host value is the one that stays. A host
 write to a tap word of region 0 likewise waits while its tone is in flight or
 has a pending commit, and, with FEQ tracking, while the running pass has read
-the tone's taps and not yet committed the tone.
+the tone's taps and not yet committed the tone. Every beat of a tone that is
+in flight at the HOST_CMD access phase therefore uses the old word, and every
+tone whose first beat is accepted after that access phase uses the new one.
+The outcome is free for a tone accepted earlier that is not yet in flight,
+and for a tone that enters flight while the write waits for a commit.
 
 10 Requests That Meet
 =====================
@@ -896,6 +913,7 @@ word or resource is given in the table below.
    Event raised in the cycle its status bit is cleared            The bit stays set
    Counter increment in the cycle of COUNTER_CLEAR                The counter reads 0
    LINE_CMD access phase in a boundary cycle or the cycle before  The command acts at the following boundary
+   SYNC_PERIOD access phase in the acceptance cycle of a beat     The symbol of a first beat takes the old period
    Two state or two mask commands for one line before a boundary  The second is refused with CMD_ERROR
    MASK and a state command for one line before a boundary        Both act at the boundary
    Collapse of a line in the cycle after a LINE_CMD access phase  The command is checked against FROZEN

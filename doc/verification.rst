@@ -139,6 +139,9 @@ checks every egress beat in every test.
    join_beside             Two lines join beside 14 in service, in-service residual during the join
                            within 1 dB of its value before, then the accuracy checks above
    join_strong             The same with every coupling at -25 dB
+   join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor on 10 % of
+                           sync symbols of the in-service lines, no impulse row accepted, the batch
+                           completes
    join_collapse           A joiner collapses mid-batch, goes to IDLE without LEAVE_DISORDER, its row and
                            column are cleared, the other joiners complete, refusals until the clear ends
    join_silent             A joiner silent on data symbols completes its join, an active line's collapse
@@ -158,8 +161,14 @@ checks every egress beat in every test.
    cover_error_host_tap    Host tap writes against the error buffer writes of a sync symbol
    cover_host_flight       A host coefficient write to a tone in flight waits until the tone leaves it
    cover_host_uncommitted  A host write to a tone read but not committed by the pass waits for the commit
-   cover_commit_race       The first beat of a tone swept across the commit of that tone
+   cover_commit_race       The first beat of a tone swept across the commit of that tone, at four
+                           arrival phases of the sync symbol
    cover_collapse_cmd      LINE_CMD swept across the collapse of its line, checked against FROZEN
+   timing_sync_period      SYNC_PERIOD written 4 cycles before to 4 cycles after a first beat's
+                           acceptance, the symbol's sync check and fold boundary under the period of
+                           its acceptance cycle
+   timing_cmd_error        EVENT_STATUS read 2 to 6 cycles after a refused LINE_CMD, CMD_ERROR from
+                           the third cycle, irq from the fourth
    ======================  ================================================================================
 
 The test target counts a run as passed when it prints its pass line and no
@@ -285,28 +294,48 @@ into every top-level test. The results below were measured by ``make formal``.
 
 .. table:: Formal tasks
 
-   ==============  ============  ==========  ==================================================
-   Task            Engine        Depth       Properties
-   ==============  ============  ==========  ==================================================
-   flight_prove    k-induction   unbounded   In-flight set and commit lock
-   epoch_prove     k-induction   unbounded   Epoch ordering: every tone reads one epoch
-   epoch_bmc       BMC           50          Epoch ordering from reset, first commit at cycle 25
-   stream_prove    k-induction   unbounded   Nothing lost or duplicated, order kept
-   stream_bmc      BMC           32          Nothing lost or duplicated, from reset
-   progress_prove  k-induction   unbounded   A pending commit is granted within 16 cycles
-   progress_bmc    BMC           80          Commit within 16 cycles, host access within 64
-   ==============  ============  ==========  ==================================================
+   ==============  ============  =====  ===========  ==============================================
+   Task            Engine        Depth  Holds        Properties
+   ==============  ============  =====  ===========  ==============================================
+   flight_prove    k-induction   20     every cycle  In-flight set and commit lock
+   epoch_prove     k-induction   20     every cycle  Epoch ordering: every tone reads one epoch
+   epoch_bmc       BMC           50     50 cycles    Epoch ordering from reset, first commit at cycle 25
+   stream_prove    k-induction   4      every cycle  Nothing lost or duplicated, order kept
+   stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
+   progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
+   progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, host access within 64
+   store prove     k-induction   24     every cycle  No commit in flight, exact flight table, lock
+                                                     held for the burst, held beat released in time
+   store bmc       BMC           40     40 cycles    The same, from reset
+   store cover     cover         30     30 cycles    The asserted cases reachable, a commit request
+                                                     in the cycle of its tone's flight start among them
+   ==============  ============  =====  ===========  ==============================================
+
+The depth of a k-induction task is the length of its induction step, and its
+result holds at every depth. A BMC task checks every trace from reset up to
+its depth and nothing beyond. The store tasks are the coefficient store's own
+proof at 2 lines and 4 tones (``formal/coef_store``).
 
 In the top-level tests at other sizes the progress assertions keep the proved
 bounds only at 2 lines and 4 tones. At larger sizes a wait depends on the
 source's pacing and the pass's free read slots, so there they are watchdogs of
 4,096 cycles for a commit and 16,384 for a host access. The epoch proof also
 holds as invariants that no fold pass starts at 2 lines, because a fold needs
-two other lines. The host-access bound is proved to depth 80 only. The progress
-tasks allow a verdict only 256 cycles after a pass ends, which stands for a
-source whose symbol index steps by one and is not checked. The coefficient
-store also has a proof of its own at 2 lines and 4 tones, with prove, cover and
-BMC tasks. A task that fails, errors or ends undecided fails the formal target.
+two other lines.
+
+The progress tasks take the monitor's verdict as a free input and allow it
+only 256 cycles or more after the last cycle of a pass, because back-to-back
+passes can hold a host tap write. Nothing checks that assumption, and the test
+sources do not keep it: at 2 lines and 4 tones they send verdicts 115 to 246
+cycles after a pass (cover_commit_race, l2t4 build). With only the rule the
+design itself keeps, no verdict while a pass runs or in the cycle it ends,
+progress_prove still passes, but progress_bmc finds a host access waiting more
+than 64 cycles at step 72. The block-level checker asserts that rule
+(``a_verdict_after_pass_gap``) in every top-level test. The host-access bound
+is therefore proved to depth 80 only and under the 256-cycle assumption, and
+its k-induction fails the step at depth 24 and did not end within the task
+limit of 300 seconds at depth 72. Both are listed in the known-issues list. A
+task that fails, errors or ends undecided fails the formal target.
 
 7 Mutants
 =========
@@ -327,11 +356,13 @@ runs the rows. No row is waived.
 8 Not Yet Covered
 =================
 
-The cover point c_meet_commit_race_first_beat is never hit. The test
-cover_commit_race sweeps the first beat of a tone across the commit of that
-tone in steps of one cycle, but the delay from a beat's acceptance to its
-boundary varies with the arrival cycle and skips the exact cycle, so a sweep
-over the arrival phase as well is still needed. The coefficient store unit
-test and its proof cover the case at unit level. The line and branch points
-never hit are listed by ``make coverage`` in ``missed.txt`` in its build
-folder (5 lines and 3 branches in the last run).
+The cover point c_meet_commit_race_first_beat now watches a commit request
+that is taken as pending in the cycle its tone's first beat passes the
+checks. The earlier form, a pending commit in the cycle of that flight start,
+cannot happen, because a pending commit holds the beat at the ingress. The
+point was hit in all four arrival phases of cover_commit_race in the 2-line,
+4-tone coverage build (one run of that test, not ``make coverage``), and the
+full coverage run has not been repeated since, so the figures of Section 5.3
+are those of the earlier run. The line and branch points never hit are
+listed by ``make coverage`` in ``missed.txt`` in its build folder (5 lines
+and 3 branches in the last run).
