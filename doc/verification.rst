@@ -303,7 +303,7 @@ into every top-level test. The results below were measured by ``make formal``.
    stream_prove    k-induction   4      every cycle  Nothing lost or duplicated, order kept
    stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
    progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
-   progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, host access within 64
+   progress_bmc    BMC           80     fails at 72  Commit within 16 cycles, host access within 64
    store prove     k-induction   24     every cycle  No commit in flight, exact flight table, lock
                                                      held for the burst, held beat released in time
    store bmc       BMC           40     40 cycles    The same, from reset
@@ -335,7 +335,11 @@ than 64 cycles at step 72. The block-level checker asserts that rule
 is therefore proved to depth 80 only and under the 256-cycle assumption, and
 its k-induction fails the step at depth 24 and did not end within the task
 limit of 300 seconds at depth 72. Both are listed in the known-issues list. A
-task that fails, errors or ends undecided fails the formal target.
+task that fails, errors or ends undecided fails the formal target. progress_bmc now fails at step 72 with a host coefficient
+write waiting 65 cycles, since the lanes-free flag became a level, and is
+listed in the known-issues list. The other tasks pass, and epoch_bmc and
+stream_bmc timed out at 300 seconds on a machine shared by other jobs, so
+their last result is not a pass either.
 
 7 Mutants
 =========
