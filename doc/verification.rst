@@ -329,8 +329,8 @@ passes can hold a host tap write. Nothing checks that assumption, and the test
 sources do not keep it: at 2 lines and 4 tones they send verdicts 115 to 246
 cycles after a pass (cover_commit_race, l2t4 build). With only the rule the
 design itself keeps, no verdict while a pass runs or in the cycle it ends,
-progress_prove still passes, but progress_bmc finds a host access waiting more
-than 64 cycles at step 72. The block-level checker asserts that rule
+progress_prove still passes, and progress_bmc fails at step 72 as it does
+under the 256-cycle rule (see below), so the weaker rule is not yet adopted. The block-level checker asserts that rule
 (``a_verdict_after_pass_gap``) in every top-level test. The host-access bound
 is therefore proved to depth 80 only and under the 256-cycle assumption, and
 its k-induction fails the step at depth 24 and did not end within the task
