@@ -387,6 +387,7 @@ void cwk_core_reset(void) {
   cwk_m.tone_count = (uint32_t)cwk_m.max_tones;
   cwk_m.tone_count_cur = (uint32_t)cwk_m.max_tones;
   cwk_m.sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
+  cwk_m.sym_sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
   cwk_m.pilot_shift = CWK_VCE_PILOT_SHIFT_RESET;
   cwk_m.pilot_seed = CWK_VCE_PILOT_SEED_RESET;
   cwk_m.event_status = 0;
@@ -456,6 +457,9 @@ void cwk_core_reset(void) {
   cwk_m.host_unconfirmed = 0;
   cwk_m.host_rdata_unsure = 0;
   cwk_m.event_sticky_unsure = 0;
+  cwk_m.cmd_error_raise = INT64_MIN;
+  cwk_m.host_held = 0;
+  cwk_m.cmd_error_shown = INT64_MIN;
   cwk_m.pass_count_unsure = 0;
   cwk_m.sat_count_unsure = 0;
   cwk_m.held_write = 0;

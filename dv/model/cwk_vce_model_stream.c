@@ -30,6 +30,7 @@ static cwk_rec_t *cwk_queue_push(void) {
   rec = &cwk_m.queue[(cwk_m.queue_head + cwk_m.queue_count) % cwk_m.queue_cap];
   cwk_m.queue_count++;
   memset(rec, 0, sizeof *rec);
+  rec->seq = cwk_m.queue_seq++;
   return rec;
 }
 
@@ -284,6 +285,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   cwk_m.exp_tone = 0;
   cwk_m.exp_group = 0;
   cwk_m.sym_tone_count = (int)cwk_m.tone_count_cur;
+  cwk_m.sym_sync_log2 = cwk_m.sync_log2;
   cwk_m.sym_feq_en = (int)(cwk_m.ctrl & 1u);
   cwk_m.sym_effective = cwk_m.effective;
   cwk_m.tone_fill = 0;
@@ -296,7 +298,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   sym->joining = joining & valid;
   sym->batch = joining != 0;
   cwk_m.batch_flag = sym->batch;
-  sym->walsh = (fields->symbol >> cwk_m.sync_log2) & 0xF;
+  sym->walsh = (fields->symbol >> cwk_m.sym_sync_log2) & 0xF;
   sym->epoch = cwk_m.epoch;
   sym->pilot_seed = cwk_m.pilot_seed;
   sym->pilot_shift = (int)cwk_m.pilot_shift;
@@ -352,7 +354,7 @@ int cwk_core_push(const uint32_t *data, const uint32_t *tuser, int tlast) {
                   cwk_m.exp_group == groups - 1;
   if (!cwk_m.in_error) {
     int sync_expected =
-        (fields.symbol & ((1 << cwk_m.sync_log2) - 1)) == 0;
+        (fields.symbol & ((1 << cwk_m.sym_sync_log2) - 1)) == 0;
 
     if (fields.tone != cwk_m.exp_tone || fields.group != cwk_m.exp_group) {
       error = 1;
@@ -655,6 +657,8 @@ int cwk_core_pop(int epoch_seen, uint32_t *data, uint32_t *tuser,
       }
     }
   }
+
+  cwk_host_release(rec.seq);
 
   tuser[0] = rec.tuser[0];
   tuser[1] = (rec.tuser[1] & 0x3FFFu) | ((uint32_t)rec.bypass << 14) |

@@ -10,6 +10,7 @@ localparam int COVER2_MAGNITUDE = 2048;
 localparam int COVER2_PORT_LIMIT = 20_000;
 localparam int COVER2_RACE_EARLY = 24;
 localparam int COVER2_RACE_LATE = 16;
+localparam int COVER2_RACE_PHASES = 4;
 localparam int COVER2_COLLAPSE_EARLY = 12;
 localparam int COVER2_COLLAPSE_LATE = 2;
 localparam int COVER2_FOLD_SYMBOLS = 24;
@@ -144,10 +145,8 @@ endtask
 // ============================================================================
 // The HOST_CMD write is aimed just after the canceller's read of the tone's
 // first word, and names a word that the canceller reads later in the same
-// tone. The model applies a host write at once, so the bus access bypasses
-// it and the write is handed to the model once the symbol has left, which is
-// where the specified outcome places it for that symbol: the tone leaves
-// with the old word and the next symbol uses the new one.
+// tone. The tone leaves with the old word and the next symbol uses the new
+// one, which the model checks.
 task automatic test_cover2_host_flight();
   int unsigned                  tones;
   int unsigned                  targets      [2][2];
@@ -162,7 +161,6 @@ task automatic test_cover2_host_flight();
   longint unsigned              host_written;
   longint unsigned              unused;
   logic            [DATA_W-1:0] word;
-  logic            [      31:0] value;
   bit                           seen;
   bit                           error;
 
@@ -192,11 +190,11 @@ task automatic test_cover2_host_flight();
       begin
         cover2_wait_access(1'b0, tone * COEF_STRIDE, first_read, seen);
         command = first_read + 3;
-        cover_write_at(command, REG_HOST_CMD, 32'd1, 1'b0, error);
+        cover_write_at(command, REG_HOST_CMD, 32'd1, 1'b1, error);
       end
     join
     if (error) fail($sformatf("host write to tone %0d in flight refused", tone));
-    do reg_observe(REG_HOST_STATUS, value); while (!value[HOST_STATUS_DONE] && tb.rst_n);
+    host_wait();
     wait_traffic();
     cover2_logging = 1'b0;
 
@@ -218,9 +216,6 @@ task automatic test_cover2_host_flight();
     $display("tone %0d word %0d: HOST_CMD in cycle %0d, word read in %0d, written in %0d", tone,
              word_index, command, word_read, host_written);
 
-    // the write as the model takes it, and the word in the RAM
-    check_write(REG_HOST_CMD, 32'd1, 4'hF, error);
-    host_wait();
     if (tb.u_coef_ram.peek(address) !== word) begin
       fail($sformatf("tone %0d word %0d does not hold the host word", tone, word_index));
     end
@@ -321,10 +316,12 @@ endtask
 // Commit ready in the cycle of the tone's first beat
 // ============================================================================
 // The first commit write of tone 0 after a sync symbol is measured on an
-// idle block, and a data symbol is then started at offsets around it. A
-// first beat before the race, or at it, passes with the old tag and the
-// commit waits for the tone to leave flight. A later one is held and leaves
-// with the new tag. The model checks the data against the tag seen.
+// idle block, and a data symbol is then started at offsets around it, with
+// the sync symbol itself started at several phases from the falling edge
+// seen, so the pass's slots shift against the data symbol. A first beat
+// before the race, or at it, passes with the old tag and the commit waits for
+// the tone to leave flight. A later one is held and leaves with the new tag.
+// The model checks the data against the tag seen.
 task automatic test_cover2_commit_race();
   longint unsigned last_in;
   longint unsigned commit;
@@ -333,6 +330,7 @@ task automatic test_cover2_commit_race();
   longint unsigned reads_first;
   longint unsigned first;
   longint unsigned delay;
+  longint unsigned start;
   longint unsigned unused;
   int unsigned     symbol;
   int unsigned     count;
@@ -361,58 +359,61 @@ task automatic test_cover2_commit_race();
   wait_pass_done(PASS_BOUND);
   wait_traffic();
 
-  first_new = COVER2_RACE_LATE + 1;
-  old_seen  = 0;
-  new_seen  = 0;
-  for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
-    watch_epochs = 1'b0;
-    old_tag      = cwk_model_epoch();
-    cover2_log_start();
-    fork
-      case_symbol(sync_symbol());
-      begin
-        cover2_wait_last(1'b0, last_in);
-        first = last_in + delay + longint'(offset);
-        cover_until(first - 1, late);
-        if (late)
-          fail($sformatf("offset %0d: data symbol cannot start in cycle %0d", offset, first));
-        symbol = data_symbol();
-        send_symbol(symbol, case_tones, ALL_LINES, DATA_RANDOM);
-        cover_symbols++;
-      end
-    join
-    wait_traffic();
-    watch_epochs = 1'b1;
-    wait_pass_done(PASS_BOUND);
-    cover2_logging = 1'b0;
+  old_seen = 0;
+  new_seen = 0;
+  for (int phase = 0; phase < COVER2_RACE_PHASES; phase++) begin
+    first_new = COVER2_RACE_LATE + 1;
+    for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
+      watch_epochs = 1'b0;
+      old_tag      = cwk_model_epoch();
+      cover2_log_start();
+      cover_plan(start);
+      cover_until(start + longint'(phase), late);
+      fork
+        case_symbol(sync_symbol());
+        begin
+          cover2_wait_last(1'b0, last_in);
+          first = last_in + delay + longint'(offset);
+          cover_until(first - 1, late);
+          if (late)
+            fail($sformatf("offset %0d: data symbol cannot start in cycle %0d", offset, first));
+          symbol = data_symbol();
+          send_symbol(symbol, case_tones, ALL_LINES, DATA_RANDOM);
+        end
+      join
+      wait_traffic();
+      watch_epochs = 1'b1;
+      wait_pass_done(PASS_BOUND);
+      cover2_logging = 1'b0;
 
-    // tag of tone 0 and the order of its reads and commit
-    tag = cover2_tag(symbol, 0);
-    cover2_span(1'b1, 0, COEF_WORDS - 1, last_in, tb.cycle, commit, commit_last, count);
-    cover2_span(1'b0, 0, COEF_WORDS - 1, first, tb.cycle, reads_first, reads_last, count);
-    if (tag == old_tag) begin
-      old_seen++;
-      if (offset > first_new) fail($sformatf("offset %0d: old tag after a new one", offset));
-      if (commit <= reads_last) begin
-        fail($sformatf(
-             "offset %0d: old tag, yet the commit started in cycle %0d before the last read in %0d",
-             offset,
-             commit,
-             reads_last
-             ));
+      // tag of tone 0 and the order of its reads and commit
+      tag = cover2_tag(symbol, 0);
+      cover2_span(1'b1, 0, COEF_WORDS - 1, last_in, tb.cycle, commit, commit_last, count);
+      cover2_span(1'b0, 0, COEF_WORDS - 1, first, tb.cycle, reads_first, reads_last, count);
+      if (tag == old_tag) begin
+        old_seen++;
+        if (offset > first_new) fail($sformatf("offset %0d: old tag after a new one", offset));
+        if (commit <= reads_last) begin
+          fail($sformatf(
+               "offset %0d: old tag, yet the commit started in cycle %0d before the last read in %0d",
+               offset,
+               commit,
+               reads_last
+               ));
+        end
+      end else if (tag == (old_tag + 1) % 256) begin
+        new_seen++;
+        if (first_new > offset) first_new = offset;
+        cover2_span(1'b0, 0, COEF_WORDS - 1, commit_last, tb.cycle, reads_first, unused, count);
+        if (count < COEF_WORDS) begin
+          fail($sformatf("offset %0d: new tag, yet tone 0 was read within its commit", offset));
+        end
+      end else begin
+        fail($sformatf("offset %0d: tone 0 left with tag %0d, epoch %0d", offset, tag, old_tag));
       end
-    end else if (tag == (old_tag + 1) % 256) begin
-      new_seen++;
-      if (first_new > offset) first_new = offset;
-      cover2_span(1'b0, 0, COEF_WORDS - 1, commit_last, tb.cycle, reads_first, unused, count);
-      if (count < COEF_WORDS) begin
-        fail($sformatf("offset %0d: new tag, yet tone 0 was read within its commit", offset));
-      end
-    end else begin
-      fail($sformatf("offset %0d: tone 0 left with tag %0d, epoch %0d", offset, tag, old_tag));
     end
+    $display("phase %0d: tone 0 kept the old tag up to offset %0d", phase, first_new - 1);
   end
-  $display("tone 0 kept the old tag up to offset %0d", first_new - 1);
   if (old_seen == 0 || new_seen == 0) begin
     fail($sformatf("the sweep saw %0d old and %0d new tags, so no race was met", old_seen, new_seen
          ));
@@ -459,13 +460,12 @@ task automatic test_cover2_collapse_cmd();
   line_cmd(CMD_REJOIN, steady | line_bit);
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_LEAVE_DISORDER));
   watch_epochs = 1'b0;
-  cover_warm_up(tones);
 
   last_taken    = -1000;
   first_refused = 1000;
   for (int trial = -1; trial <= COVER2_COLLAPSE_EARLY + COVER2_COLLAPSE_LATE; trial++) begin
     cover2_restore_line(line, steady);
-    cover_filler();
+    cover_idle();
     cover_plan(first);
 
     // the first trial only measures the rise of irq
@@ -510,7 +510,6 @@ task automatic test_cover2_collapse_cmd();
 
     // the model's verdict and the line's state after the next boundary
     case_symbol(data_symbol(), '0, 0, 0, steady);
-    cover_symbols++;
     wait_traffic();
     reg_read(REG_EVENT_STATUS, value);
     case_state(line, LINE_FROZEN, "collapse after a LEAVE");
@@ -537,7 +536,6 @@ task automatic cover2_send_silent_at(input longint unsigned first_cycle, input l
   cover_until(first_cycle - 1, late);
   if (late) fail($sformatf("symbol cannot start in cycle %0d", first_cycle));
   case_symbol(data_symbol(), silent, 0, 0, steady);
-  cover_symbols++;
   @(negedge tb.clk);
   if (!(tb.s_axis_tvalid && tb.s_axis_tready)) begin
     fail($sformatf("first beat not accepted in cycle %0d", first_cycle));
@@ -554,7 +552,6 @@ task automatic cover2_restore_line(input int unsigned line, input line_set_t ste
   symbols = 0;
   while (((cover2_model_fold_set() >> line) & 1) != 0 && symbols < COVER2_FOLD_SYMBOLS) begin
     case_symbol(data_symbol(), '0, 0, 0, steady);
-    cover_symbols++;
     symbols++;
     wait_traffic();
   end
@@ -562,7 +559,6 @@ task automatic cover2_restore_line(input int unsigned line, input line_set_t ste
   if (value[line]) fail($sformatf("line %0d still in the fold set", line));
   line_cmd(CMD_REJOIN, line_set_t'(1 << line));
   case_symbol(data_symbol(), '0, 0, 0, steady);
-  cover_symbols++;
   wait_traffic();
   case_state(line, LINE_ACTIVE, "REJOIN after the fold boundary");
 endtask
