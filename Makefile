@@ -11,6 +11,12 @@ UNIT_DIR  := $(BUILD_DIR)/unit
 RESULTS   := $(BUILD_DIR)/results.txt
 NPROC     := $(shell nproc 2>/dev/null || echo 2)
 
+# A make started without -j takes one job slot for each core this process may
+# run on. Under another make, the slots of that make's job server are shared.
+ifeq ($(filter -j% --jobserver-auth=%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(NPROC) --output-sync=target
+endif
+
 # SIM selects the simulator of test-one: verilator, or the event simulator
 # named in the tools include.
 SIM  ?= verilator
@@ -57,16 +63,13 @@ DEFINES_l8      := +define+CWK_VCE_NUM_LINES=8
 VERILATOR_LINT := verilator --lint-only -Wall --timescale 1ns/1ps
 SLANG_LINT     := slang -q --timescale 1ns/1ps
 
-.PHONY: lint lint-rtl lint-tb
-lint: lint-rtl lint-tb
+.PHONY: lint-rtl-default lint-rtl-min lint-tb
+LINT_TARGETS := lint-rtl-default lint-rtl-min lint-tb
 
-lint-rtl:
-	@for config in default min; do \
-	  list=$(RTL_LIST); [ $$config = min ] && list=$(RTL_MIN_LIST); \
-	  echo "lint: $$config build"; \
-	  $(VERILATOR_LINT) $(RTL_WAIVERS) -f $$list --top-module cwk_vce || exit 1; \
-	  $(SLANG_LINT) -f $$list --top cwk_vce || exit 1; \
-	done
+lint-rtl-default lint-rtl-min: lint-rtl-%:
+	@echo "lint: $* build"
+	@$(VERILATOR_LINT) $(RTL_WAIVERS) -f $(LIST_$*) --top-module cwk_vce
+	@$(SLANG_LINT) -f $(LIST_$*) --top cwk_vce
 
 # The testbench with the design and the bound checkers
 lint-tb:
@@ -78,16 +81,15 @@ lint-tb:
 # ============================================================================
 # Elaboration by synthesis lint
 # ============================================================================
-.PHONY: elab
-elab:
+.PHONY: elab-default elab-min
+ELAB_TARGETS := elab-default elab-min
+
+elab-default elab-min: elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for config in default min; do \
-	  list=$(RTL_LIST); [ $$config = min ] && list=$(RTL_MIN_LIST); \
-	  log=$(BUILD_DIR)/elab/$$config.log; \
-	  echo "elab: $$config build"; \
-	  if ! $(call SYNTH_LINT,$$list) > $$log 2>&1; then cat $$log; exit 1; fi; \
-	  grep -E "^(Warning|Error)" $$log || true; \
-	done
+	@echo "elab: $* build"
+	@if ! $(call SYNTH_LINT,$(LIST_$*)) > $(BUILD_DIR)/elab/$*.log 2>&1; then \
+	  cat $(BUILD_DIR)/elab/$*.log; exit 1; fi
+	@grep -E "^(Warning|Error)" $(BUILD_DIR)/elab/$*.log || true
 
 # ============================================================================
 # Reference model
@@ -108,21 +110,36 @@ $(MODEL_LIB): $(MODEL_OBJECTS)
 # ============================================================================
 # Testbench builds
 # ============================================================================
-VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
-                 --x-initial unique --x-assign unique --top-module tb -O3
+# One build of each configuration, with line coverage and the cover points,
+# serves both the tests and the coverage report. Verilator splits its C++
+# into many files, and the make that compiles them shares this make's job
+# slots.
+COV_LIST       := dv/coverage/cwk_vce_cover.f
+COV_EXCLUSIONS := dv/coverage/exclusions.vlt
+COV_SOURCES    := dv/coverage/cwk_vce_cover.sv $(COV_LIST) $(COV_EXCLUSIONS)
+COV_DATA_DIR   := $(BUILD_DIR)/cov/data
 
-$(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(MODEL_LIB)
-	@mkdir -p $(@D)
+VERILATOR_SIM := verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
+                 --x-initial unique --x-assign unique --top-module tb -O3 \
+                 --coverage-line --coverage-user \
+                 --output-split 20000 --output-split-cfuncs 2000
+
+$(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES) $(MODEL_LIB)
+	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "build: testbench for $* in verilator"
-	@$(VERILATOR_SIM) $(DEFINES_$*) $(RTL_WAIVERS) $(TB_WAIVERS) -f $(LIST_$*) -f $(CHK_LIST) \
-	  -f $(TB_LIST) $(abspath $(MODEL_LIB)) -Mdir $(@D) -o Vtb -j $(NPROC) \
-	  > $(TB_DIR)/vl_$*.build.log 2>&1 || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
+	@$(VERILATOR_SIM) $(DEFINES_$*) $(RTL_WAIVERS) $(TB_WAIVERS) $(COV_EXCLUSIONS) \
+	  -f $(LIST_$*) -f $(CHK_LIST) -f $(COV_LIST) -f $(TB_LIST) $(abspath $(MODEL_LIB)) \
+	  -Mdir $(@D) -o Vtb > $(TB_DIR)/vl_$*.build.log 2>&1 \
+	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb >> $(TB_DIR)/vl_$*.build.log 2>&1 \
+	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
 
 # ============================================================================
 # Top-level tests
 # ============================================================================
 # Each line of the test list names a test, a build, a simulator and a seed,
-# followed by optional plusargs. A log ends with the exit status.
+# followed by optional plusargs. A log ends with the exit status. A Verilator
+# run also writes its coverage file.
 TEST_IDS := $(shell awk '!/^\#/ && NF >= 4 {print $$1 "." $$2 "." $$3 "." $$4}' $(TEST_LIST))
 TEST_LOGS := $(TEST_IDS:%=$(LOG_DIR)/%.log)
 TEST_TIMEOUT := 600
@@ -134,11 +151,13 @@ sim_files = $(DEFINES_$(1)) -f $(LIST_$(1)) -f $(CHK_LIST) -f $(TB_LIST)
 
 .SECONDEXPANSION:
 $(LOG_DIR)/%.log: $$(call test_prereq,$$*) $(TEST_LIST)
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(COV_DATA_DIR)
+	@rm -f $(COV_DATA_DIR)/$*.dat
 	@rc=0; \
 	if [ "$(call field,$*,3)" = verilator ]; then \
 	  timeout $(TEST_TIMEOUT) $(TB_DIR)/vl_$(call field,$*,2)/Vtb +TEST=$(call field,$*,1) \
 	    +SEED=$(call field,$*,4) +verilator+seed+$(call field,$*,4) +verilator+rand+reset+2 +verilator+error+limit+50 \
+	    +verilator+coverage+file+$(COV_DATA_DIR)/$*.dat \
 	    $(call test_plusargs,$*) > $@.tmp 2>&1 || rc=$$?; \
 	else \
 	  timeout $(TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call sim_files,$(call field,$*,2)),$(MODEL_C) -I dv/model,$(call field,$*,4),+TEST=$(call field,$*,1) +SEED=$(call field,$*,4) $(call test_plusargs,$*)) \
@@ -187,31 +206,48 @@ $(UNIT_DIR)/%.log: FORCE
 .PHONY: unit-tests FORCE
 unit-tests: $(UNIT_LOGS)
 
-# ============================================================================
-# Test summary
-# ============================================================================
-# Known failures are counted as failed and reported, but do not fail the
-# target.
-.PHONY: test
-test:
-	@$(MAKE) --no-print-directory -k -j $(NPROC) unit-tests top-tests || true
-	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) \
-	  $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
-	  $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
+# Entries of the test summary, as id:log, and the builds that start first
+# because the longest runs wait for them
+TEST_ENTRIES := $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
+                $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
+TEST_BUILDS  := $(CONFIGS:%=$(TB_DIR)/vl_%/Vtb)
 
 include dv/coverage/coverage.mk
-include dv/mutants/equiv.mk
+include dv/mutants/mutants.mk
 
 # ============================================================================
-# Mutants
+# Further blocks
 # ============================================================================
-# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
-# against its unit's test. A survivor fails the target unless its proof of
-# equivalence in dv/mutants/equivalent.tsv passes again first, or it is waived
-# with a reason in dv/mutants/waivers.tsv.
-.PHONY: mutants
-mutants: mutant-equiv
-	@python3 scripts/mutants.py run --jobs $(NPROC)
+# A further block's make fragment is included here. It appends its own
+# targets to LINT_TARGETS, ELAB_TARGETS, MUTANT_VERDICTS and FORMAL_TARGETS,
+# its test logs to TEST_ENTRIES (id:log), and its Verilator runs to
+# COV_ENTRIES (id:log, with the coverage file in COV_DATA_DIR as id.dat).
+BLOCK_FRAGMENTS ?=
+include $(BLOCK_FRAGMENTS)
+
+# ============================================================================
+# Per-landing targets
+# ============================================================================
+# Every target below runs its parts side by side in this make's job slots.
+# Known test failures are counted as failed and reported, but do not fail
+# the test target.
+entry_logs = $(foreach entry,$(1),$(lastword $(subst :, ,$(entry))))
+
+.PHONY: lint elab test mutants formal coverage
+lint: $(LINT_TARGETS)
+
+elab: $(ELAB_TARGETS)
+
+test: $(TEST_BUILDS) $(call entry_logs,$(TEST_ENTRIES))
+	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) $(TEST_ENTRIES)
+
+mutants: $(MUTANT_VERDICTS) $(MUTANT_EQUIV_TARGETS)
+	@bash dv/mutants/summary.sh $(MUTANT_VERDICTS)
+
+formal: $(FORMAL_TARGETS)
+
+coverage: $(call entry_logs,$(COV_ENTRIES))
+	$(coverage_report)
 
 # ============================================================================
 # Housekeeping

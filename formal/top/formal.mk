@@ -1,9 +1,10 @@
 # ============================================================================
 # formal.mk : block-level proofs at 2 lines and 4 tones
 # ============================================================================
-# Runs from the repository root, alone (make -f formal/top/formal.mk) or
-# included by the Makefile. Every task is a target of its own. A task that fails, errors or ends undecided fails
-# its target.
+# Runs from the repository root, alone (make -f formal/top/formal.mk -j N
+# formal-top formal-units) or included by the Makefile. Every task is a
+# target of its own. A task that fails, errors or ends undecided fails its
+# target.
 
 FORMAL_BUILD_DIR ?= build/formal
 FORMAL_TOP_DIR   := formal/top
@@ -15,12 +16,12 @@ FORMAL_UNITS     := $(foreach sby,$(FORMAL_UNIT_SBY),$(notdir $(patsubst %/,%,$(
 FORMAL_TOP_RUNS  := $(FORMAL_TOP_TASKS:%=formal-top-%)
 FORMAL_UNIT_RUNS := $(FORMAL_UNITS:%=formal-unit-%)
 
-.PHONY: formal formal-top formal-units $(FORMAL_TOP_RUNS) $(FORMAL_UNIT_RUNS)
+FORMAL_TARGETS := $(FORMAL_TOP_RUNS) $(FORMAL_UNIT_RUNS)
 
-# The tasks run side by side, on as many jobs as the machine has cores.
-formal:
-	@$(MAKE) --no-print-directory -j $(shell nproc 2>/dev/null || echo 2) formal-top formal-units
+.PHONY: formal-top formal-units $(FORMAL_TOP_RUNS) $(FORMAL_UNIT_RUNS)
 
+# The tasks run side by side in the job slots of the make that includes this
+# file, or of make -j when it runs alone.
 formal-top: $(FORMAL_TOP_RUNS)
 
 formal-units: $(FORMAL_UNIT_RUNS)
