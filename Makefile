@@ -124,6 +124,15 @@ VERILATOR_SIM := verilator --cc --exe --main --timing --assert --timescale 1ns/1
                  --coverage-line --coverage-user \
                  --output-split 20000 --output-split-cfuncs 2000
 
+# Where a run makes these builds, every other part waits for them.
+# Verilator cannot split the testbench's test process, so each build holds
+# one large C++ file, the longest job of the run, which must not queue behind
+# the other parts for a job slot.
+TEST_BUILDS := $(CONFIGS:%=$(TB_DIR)/vl_%/Vtb)
+ifneq ($(filter test coverage,$(MAKECMDGOALS)),)
+BUILDS_FIRST := $(TEST_BUILDS)
+endif
+
 $(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES) $(MODEL_LIB)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "build: testbench for $* in verilator"
@@ -150,7 +159,7 @@ test_plusargs = $(shell awk '!/^\#/ && $$1 "." $$2 "." $$3 "." $$4 == "$(1)" {fo
 sim_files = $(DEFINES_$(1)) -f $(LIST_$(1)) -f $(CHK_LIST) -f $(TB_LIST)
 
 .SECONDEXPANSION:
-$(LOG_DIR)/%.log: $$(call test_prereq,$$*) $(TEST_LIST)
+$(LOG_DIR)/%.log: $$(call test_prereq,$$*) $(TEST_LIST) | $(BUILDS_FIRST)
 	@mkdir -p $(@D) $(COV_DATA_DIR)
 	@rm -f $(COV_DATA_DIR)/$*.dat
 	@rc=0; \
@@ -187,7 +196,7 @@ UNIT_FOLDERS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))) model
 
 UNIT_LOGS := $(UNIT_FOLDERS:%=$(UNIT_DIR)/%.log)
 
-$(UNIT_DIR)/%.log: FORCE
+$(UNIT_DIR)/%.log: FORCE | $(BUILDS_FIRST)
 	@mkdir -p $(@D)
 	@folder=dv/unit/$*; [ $* = model ] && folder=dv/model; \
 	fragment=$$(ls $$folder/*.mk $$folder/Makefile.frag 2>/dev/null | head -1); \
@@ -206,11 +215,9 @@ $(UNIT_DIR)/%.log: FORCE
 .PHONY: unit-tests FORCE
 unit-tests: $(UNIT_LOGS)
 
-# Entries of the test summary, as id:log, and the builds that start first
-# because the longest runs wait for them
+# Entries of the test summary, as id:log
 TEST_ENTRIES := $(foreach unit,$(UNIT_FOLDERS),unit.$(unit):$(UNIT_DIR)/$(unit).log) \
                 $(foreach id,$(TEST_IDS),$(id):$(LOG_DIR)/$(id).log)
-TEST_BUILDS  := $(CONFIGS:%=$(TB_DIR)/vl_%/Vtb)
 
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
@@ -240,6 +247,8 @@ elab: $(ELAB_TARGETS)
 
 test: $(TEST_BUILDS) $(call entry_logs,$(TEST_ENTRIES))
 	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) $(TEST_ENTRIES)
+
+$(MUTANT_VERDICTS) $(MUTANT_EQUIV_TARGETS) $(FORMAL_TARGETS): | $(BUILDS_FIRST)
 
 mutants: $(MUTANT_VERDICTS) $(MUTANT_EQUIV_TARGETS)
 	@bash dv/mutants/summary.sh $(MUTANT_VERDICTS)
