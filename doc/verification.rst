@@ -214,27 +214,30 @@ The points hit and missed in the last measurement are listed in Section 5.3.
 5.1 Measure
 -----------
 
-The coverage target (``make coverage``) builds the top-level testbench in
-Verilator with line coverage, which counts blocks and branches, and with the
-cover points. It builds each of the four configurations and runs every
-Verilator row of the test list in the build of its row. The test summary then
-decides which runs count. A run that passes, or fails only as the known-issues
-list says, is merged. A run that fails otherwise is left out and reported, and
-a run that ends without a verdict or a coverage file fails the target.
+The top-level testbench is built once for each of the four configurations,
+with Verilator's line coverage, which counts blocks and branches, and with the
+cover points. The same build runs the tests of ``make test`` and writes one
+coverage file for each Verilator row of the test list. The coverage target
+(``make coverage``) waits for those runs, and the test summary then decides
+which runs count. A run that passes, or fails only as the known-issues list
+says, is merged. A run that fails otherwise is left out and reported, and a run
+that ends without a verdict or a coverage file fails the target.
 
-Only the design's own sources, ``rtl/*.sv``, are measured. Checkers,
-testbench and formal harness are left out of the figures. A point in a module
-that is instantiated several times, or built in several configurations, is hit
-when any instance hit it. Verilator counts a statement block as one line
-point, so the line figures count blocks, not source lines.
+``verilator_coverage`` merges the counted runs and writes the line, branch and
+cover point records as lcov files, one for each kind, and the annotated
+sources. A short check (``dv/coverage/coverage_check.py``) counts the records
+of the design's own sources, ``rtl/*.sv``, so checkers, testbench and formal
+harness are left out of the figures. A source line or branch of a module that
+is instantiated several times, or built in several configurations, is hit when
+any instance hit it. A cover point is read from the records of its label and
+property lines in ``dv/coverage/cwk_vce_cover.sv``.
 
 The target fails when the lines or the branches are under 90 % in total, when a
 cover point is never hit and the known-issues list does not name it (as
 cover.LABEL, with its reason), when an exclusion has no reason, or when an
 excluded line no longer holds the text its exclusion names. It leaves the
-merged database, annotated sources, the missed points and the cover point
-counts in its own build folder. With the four builds made in parallel it took
-23 minutes on 8 cores while other jobs shared them.
+merged database, the lcov files, annotated sources and the cover point counts
+in its own build folder.
 
 5.2 Exclusions
 --------------
@@ -321,8 +324,9 @@ controller was rewritten and their lines were gone, and rows 31 and 32 were
 drawn in their place. In the last run of ``make mutants`` 26 rows were killed
 by their tests and four survived. The four (rows 4, 22, 23 and 30) are proved
 equivalent to the design by SymbiYosys miters listed in
-``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again before it
-runs the rows. No row is waived.
+``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again. Every row
+and every proof is a make target of its own, so they run side by side with the
+other checks. No row is waived.
 
 8 Not Yet Covered
 =================
@@ -333,5 +337,5 @@ tone in steps of one cycle, but the delay from a beat's acceptance to its
 boundary varies with the arrival cycle and skips the exact cycle, so a sweep
 over the arrival phase as well is still needed. The coefficient store unit
 test and its proof cover the case at unit level. The line and branch points
-never hit are listed by ``make coverage`` in ``missed.txt`` in its build
-folder (5 lines and 3 branches in the last run).
+never hit are marked in the annotated sources that ``make coverage`` leaves in
+its build folder.
