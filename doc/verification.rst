@@ -339,3 +339,49 @@ over the arrival phase as well is still needed. The coefficient store unit
 test and its proof cover the case at unit level. The line and branch points
 never hit are marked in the annotated sources that ``make coverage`` leaves in
 its build folder.
+
+9 Per-Landing Run
+=================
+
+``.ci/run`` installs the packages it lacks and runs one make over every part
+(``make -k test coverage mutants formal lint elab``), on as many jobs as
+``nproc`` gives. Each configuration of the top-level testbench is built once,
+with coverage, and Verilator's split C++ is compiled by a make that shares the
+same job slots. Every unit test, top-level run, mutant row, equivalence proof
+and formal task is a target of its own. Where a run makes the testbench
+builds, the other parts wait for them. Each build holds one large C++ file,
+the function of the testbench's test process with every test task in line,
+which Verilator cannot split, and it is the longest job of the run.
+
+A further block joins the run through a make fragment named in
+``BLOCK_FRAGMENTS``. It appends its targets to ``LINT_TARGETS``,
+``ELAB_TARGETS``, ``MUTANT_VERDICTS`` and ``FORMAL_TARGETS``, its test logs
+to ``TEST_ENTRIES`` (as id:log), and its Verilator runs to ``COV_ENTRIES``,
+with their coverage files in the coverage data folder.
+
+The aims are 30 minutes on 8 cores and 90 minutes on 2 cores, and a landing
+may take 120 minutes. The times below were taken on this machine while other
+builds shared it, at a load average of 20 to 37 on its 8 cores, so each
+compile got a fraction of a core. They are upper bounds and do not settle the
+aims. The run on 2 cores has not been made.
+
+.. table:: Per-landing run times on 8 shared cores
+
+   ==================  ================================  ================================
+   Part                Parts one after another           One make over every part
+   ==================  ================================  ================================
+   lint                13 s                              done 50 s after the start
+   elab                under 1 s                         done 4 s after the start
+   mutants             2,403 s, failed with 7 rows at    started at 44 min, after the
+                       the 900 s wall-clock limit        builds
+   test                stopped at 1,900 s with no        builds done at 34 to 44 min,
+                       top-level build started           runs started at 44 min
+   formal, coverage    not reached                       started at 44 min, after the
+                                                         builds
+   ==================  ================================  ================================
+
+Neither run was taken to its end, so the whole time of ``.ci/run`` is not
+stated here. The four testbench builds ran side by side and took 34 minutes
+(2 lines and 4 tones) to 44 minutes (default build), against under a minute
+for Verilator to write each build's C++. Their one large C++ file each is the
+critical path.
