@@ -265,8 +265,10 @@ instance, so it has no coverage points and needs no exclusion.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` merged all 91 Verilator runs of the test
-list, the two known failures of join_strong included. Lines and branches are
+The figures below come from the last run that counted statement blocks with
+the former merge script. The lcov records of ``verilator_coverage`` count
+source lines, and they have not yet been measured to the end. That run
+merged all 91 Verilator runs of the test list, the two known failures of join_strong included. Lines and branches are
 99.0 % (480 of 485) and 99.6 % (793 of 796) of rtl/ against the limit of
 90 %, and 85 of the 86 cover points were hit. The point never hit is
 c_meet_commit_race_first_beat, which is listed in the known-issues list, so
