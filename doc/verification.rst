@@ -223,27 +223,30 @@ The points hit and missed in the last measurement are listed in Section 5.3.
 5.1 Measure
 -----------
 
-The coverage target (``make coverage``) builds the top-level testbench in
-Verilator with line coverage, which counts blocks and branches, and with the
-cover points. It builds each of the four configurations and runs every
-Verilator row of the test list in the build of its row. The test summary then
-decides which runs count. A run that passes, or fails only as the known-issues
-list says, is merged. A run that fails otherwise is left out and reported, and
-a run that ends without a verdict or a coverage file fails the target.
+The top-level testbench is built once for each of the four configurations,
+with Verilator's line coverage, which counts blocks and branches, and with the
+cover points. The same build runs the tests of ``make test`` and writes one
+coverage file for each Verilator row of the test list. The coverage target
+(``make coverage``) waits for those runs, and the test summary then decides
+which runs count. A run that passes, or fails only as the known-issues list
+says, is merged. A run that fails otherwise is left out and reported, and a run
+that ends without a verdict or a coverage file fails the target.
 
-Only the design's own sources, ``rtl/*.sv``, are measured. Checkers,
-testbench and formal harness are left out of the figures. A point in a module
-that is instantiated several times, or built in several configurations, is hit
-when any instance hit it. Verilator counts a statement block as one line
-point, so the line figures count blocks, not source lines.
+``verilator_coverage`` merges the counted runs and writes the line, branch and
+cover point records as lcov files, one for each kind, and the annotated
+sources. A short check (``dv/coverage/coverage_check.py``) counts the records
+of the design's own sources, ``rtl/*.sv``, so checkers, testbench and formal
+harness are left out of the figures. A source line or branch of a module that
+is instantiated several times, or built in several configurations, is hit when
+any instance hit it. A cover point is read from the records of its label and
+property lines in ``dv/coverage/cwk_vce_cover.sv``.
 
 The target fails when the lines or the branches are under 90 % in total, when a
 cover point is never hit and the known-issues list does not name it (as
 cover.LABEL, with its reason), when an exclusion has no reason, or when an
 excluded line no longer holds the text its exclusion names. It leaves the
-merged database, annotated sources, the missed points and the cover point
-counts in its own build folder. With the four builds made in parallel it took
-23 minutes on 8 cores while other jobs shared them.
+merged database, the lcov files, annotated sources and the cover point counts
+in its own build folder.
 
 5.2 Exclusions
 --------------
@@ -271,8 +274,10 @@ instance, so it has no coverage points and needs no exclusion.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` merged all 91 Verilator runs of the test
-list, the two known failures of join_strong included. Lines and branches are
+The figures below come from the last run that counted statement blocks with
+the former merge script. The lcov records of ``verilator_coverage`` count
+source lines, and they have not yet been measured to the end. That run
+merged all 91 Verilator runs of the test list, the two known failures of join_strong included. Lines and branches are
 99.0 % (480 of 485) and 99.6 % (793 of 796) of rtl/ against the limit of
 90 %, and 85 of the 86 cover points were hit. The point never hit is
 c_meet_commit_race_first_beat, which is listed in the known-issues list, so
@@ -354,8 +359,9 @@ controller was rewritten and their lines were gone, and rows 31 and 32 were
 drawn in their place. In the last run of ``make mutants`` 26 rows were killed
 by their tests and four survived. The four (rows 4, 22, 23 and 30) are proved
 equivalent to the design by SymbiYosys miters listed in
-``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again before it
-runs the rows. No row is waived.
+``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again. Every row
+and every proof is a make target of its own, so they run side by side with the
+other checks. No row is waived.
 
 8 Not Yet Covered
 =================
@@ -370,3 +376,49 @@ full coverage run has not been repeated since, so the figures of Section 5.3
 are those of the earlier run. The line and branch points never hit are
 listed by ``make coverage`` in ``missed.txt`` in its build folder (5 lines
 and 3 branches in the last run).
+
+9 Per-Landing Run
+=================
+
+``.ci/run`` installs the packages it lacks and runs one make over every part
+(``make -k test coverage mutants formal lint elab``), on as many jobs as
+``nproc`` gives. Each configuration of the top-level testbench is built once,
+with coverage, and Verilator's split C++ is compiled by a make that shares the
+same job slots. Every unit test, top-level run, mutant row, equivalence proof
+and formal task is a target of its own. Where a run makes the testbench
+builds, the other parts wait for them. Each build holds one large C++ file,
+the function of the testbench's test process with every test task in line,
+which Verilator cannot split, and it is the longest job of the run.
+
+A further block joins the run through a make fragment named in
+``BLOCK_FRAGMENTS``. It appends its targets to ``LINT_TARGETS``,
+``ELAB_TARGETS``, ``MUTANT_VERDICTS`` and ``FORMAL_TARGETS``, its test logs
+to ``TEST_ENTRIES`` (as id:log), and its Verilator runs to ``COV_ENTRIES``,
+with their coverage files in the coverage data folder.
+
+The aims are 30 minutes on 8 cores and 90 minutes on 2 cores, and a landing
+may take 120 minutes. The times below were taken on this machine while other
+builds shared it, at a load average of 20 to 37 on its 8 cores, so each
+compile got a fraction of a core. They are upper bounds and do not settle the
+aims. The run on 2 cores has not been made.
+
+.. table:: Per-landing run times on 8 shared cores
+
+   ==================  ================================  ================================
+   Part                Parts one after another           One make over every part
+   ==================  ================================  ================================
+   lint                13 s                              done 50 s after the start
+   elab                under 1 s                         done 4 s after the start
+   mutants             2,403 s, failed with 7 rows at    started at 44 min, after the
+                       the 900 s wall-clock limit        builds
+   test                stopped at 1,900 s with no        builds done at 34 to 44 min,
+                       top-level build started           runs started at 44 min
+   formal, coverage    not reached                       started at 44 min, after the
+                                                         builds
+   ==================  ================================  ================================
+
+Neither run was taken to its end, so the whole time of ``.ci/run`` is not
+stated here. The four testbench builds ran side by side and took 34 minutes
+(2 lines and 4 tones) to 44 minutes (default build), against under a minute
+for Verilator to write each build's C++. Their one large C++ file each is the
+critical path.
