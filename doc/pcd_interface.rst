@@ -303,8 +303,8 @@ while both buffers are taken. Packets commit in arrival order, so of two sets
 for one tone the later stays.
 
 The commit of tone t writes its header and B words on the feedback RAM's write
-port and its P words on the feedforward RAM's write port, in parallel, in WP
-cycles (60 for 16 lines). A tone is in flight from the cycle its first beat is
+port and its P words on the feedforward RAM's write port, in parallel, in
+max(WB, WP) cycles (60 for 16 lines). A tone is in flight from the cycle its first beat is
 admitted until the cycle the feedforward issues its last read, or until it is
 aborted (Section 7). A commit of tone t starts only in a cycle in which tone t
 is not in flight. A packet is pending from the cycle after its last beat is
@@ -379,7 +379,7 @@ reset synchronizer releases two cycles after it rises, ``s_axis_tready``,
 ``s_coef_tready``, ``m_axis_tvalid``, ``pready``, ``irq`` and every RAM enable
 are low. After that the APB slave works at once, and the block writes the
 identity set (order 0 to 15, zero B and P, tag 0, zero scales, the tone's number
-in the tone field) to every tone of both RAMs, which takes MAX_TONES x WP
+in the tone field) to every tone of both RAMs, which takes MAX_TONES x max(WB, WP)
 cycles (122,880 for the default build). Both stream slaves stay not ready until
 the fill ends, which raises FILL_DONE.
 
