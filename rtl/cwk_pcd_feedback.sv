@@ -107,7 +107,7 @@ module cwk_pcd_feedback
   endfunction
 
   function automatic logic [BUF_W-1:0] buf_line(input logic [LINE_W-1:0] line);
-    return BUF_W'(line % LINE_W'(BUF_LINES));
+    return BUF_W'(int'(line) % BUF_LINES);
   endfunction
 
   function automatic logic [BEAT_W-1:0] line_beat(input logic [LINE_W-1:0] line);

@@ -94,15 +94,15 @@ module cwk_pcd_feedback_row
   // Row stage
   // ==========================================================================
   logic                     saturate;
-  logic        [CODE_W-1:0] half_re;
-  logic        [CODE_W-1:0] half_im;
+  logic        [  CODE_W:0] half_re;
+  logic        [  CODE_W:0] half_im;
   logic signed [ ACC_W-1:0] row_sum_re;
   logic signed [ ACC_W-1:0] row_sum_im;
 
   // A line that is not effective subtracts nothing and passes unwrapped.
   assign saturate   = row_linear || (row_code < CODE_W'(2)) || !row_effective;
-  assign half_re    = (row_code + CODE_W'(1)) >> 1;
-  assign half_im    = row_code >> 1;
+  assign half_re    = ({1'b0, row_code} + (CODE_W + 1)'(1)) >> 1;
+  assign half_im    = {1'b0, row_code} >> 1;
   assign row_sum_re = row_effective ? sum_re : '0;
   assign row_sum_im = row_effective ? sum_im : '0;
 
