@@ -128,6 +128,23 @@ module cwk_pcd_feedback
 
   assign tail = ring_add(head_q, int'(count_q));
 
+  // context state as vectors
+  logic [FB_CONTEXTS-1:0]                 ctx_valid;
+  logic [FB_CONTEXTS-1:0]                 ctx_aborted;
+  logic [FB_CONTEXTS-1:0]                 ctx_live;
+  logic [FB_CONTEXTS-1:0][    SLOT_W-1:0] ctx_slot;
+  logic [FB_CONTEXTS-1:0][BEAT_CNT_W-1:0] ctx_beats;
+
+  always_comb begin
+    for (int ctx = 0; ctx < FB_CONTEXTS; ctx++) begin
+      ctx_valid[ctx]   = ctx_q[ctx].valid;
+      ctx_aborted[ctx] = ctx_q[ctx].aborted;
+      ctx_live[ctx]    = ctx_q[ctx].valid && !ctx_q[ctx].aborted;
+      ctx_slot[ctx]    = ctx_q[ctx].slot;
+      ctx_beats[ctx]   = ctx_q[ctx].beats;
+    end
+  end
+
   // ==========================================================================
   // Context of a beat and of an abort
   // ==========================================================================
@@ -144,13 +161,12 @@ module cwk_pcd_feedback
     abort_ctx = '0;
     abort_hit = 1'b0;
     for (int ctx = 0; ctx < FB_CONTEXTS; ctx++) begin
-      if (ing_fb_beat_valid && !ing_all_start_valid && ctx_q[ctx].valid
-          && !ctx_q[ctx].aborted && (ctx_q[ctx].slot == ing_fb_beat.slot)) begin
+      if (ing_fb_beat_valid && !ing_all_start_valid && ctx_live[ctx]
+          && (ctx_slot[ctx] == ing_fb_beat.slot)) begin
         beat_ctx = CTX_W'(ctx);
         beat_hit = 1'b1;
       end
-      if (ing_all_abort_valid && ctx_q[ctx].valid && !ctx_q[ctx].aborted
-          && (ctx_q[ctx].slot == ing_all_abort.slot)) begin
+      if (ing_all_abort_valid && ctx_live[ctx] && (ctx_slot[ctx] == ing_all_abort.slot)) begin
         abort_ctx = CTX_W'(ctx);
         abort_hit = 1'b1;
       end
@@ -183,7 +199,7 @@ module cwk_pcd_feedback
           end
         end
       end
-      rd_eligible[ctx] = ctx_q[ctx].valid && !ctx_q[ctx].aborted
+      rd_eligible[ctx] = ctx_live[ctx]
                       && (ctx_q[ctx].rd_word < RD_WORD_W'(FB_WORDS))
                       && ((ctx_q[ctx].rd_word == '0)
                        || ((fifo_count[ctx] + rd_words_pending[ctx]) < PREFETCH_CNT_W'(PREFETCH_DEPTH)));
@@ -318,10 +334,10 @@ module cwk_pcd_feedback
         offer[ctx] = fifo_head[ctx];
       end
       rows_avail[ctx] = ctx_q[ctx].rows + ROW_CNT_W'(row_v_valid && (row_v_ctx == CTX_W'(ctx)));
-      offer_ready[ctx] = ctx_q[ctx].valid && !ctx_q[ctx].aborted
+      offer_ready[ctx] = ctx_live[ctx]
                       && (ctx_q[ctx].row0 || (ctx_q[ctx].header && !fifo_empty[ctx]))
                       && (rows_avail[ctx] >= offer[ctx].need)
-                      && (BEAT_CNT_W'(line_beat(offer[ctx].row_line)) < ctx_q[ctx].beats);
+                      && (BEAT_CNT_W'(line_beat(offer[ctx].row_line)) < ctx_beats[ctx]);
     end
   end
 
@@ -459,8 +475,8 @@ module cwk_pcd_feedback
 
   always_comb begin
     for (int ctx = 0; ctx < FB_CONTEXTS; ctx++) begin
-      ctx_finished[ctx] = ctx_q[ctx].valid
-                       && (ctx_q[ctx].aborted
+      ctx_finished[ctx] = ctx_valid[ctx]
+                       && (ctx_aborted[ctx]
                          ? (fifo_empty[ctx] && !rd_pending[ctx] && !mac_ctx_busy[ctx]
                             && !(row_v_valid && (row_v_ctx == CTX_W'(ctx))))
                          : (ctx_q[ctx].rows == ROW_CNT_W'(NUM_LINES)));
@@ -562,7 +578,7 @@ module cwk_pcd_feedback
 
       // An aborted context drains its FIFO, the lanes never take it.
       fifo_pop[ctx] = (issue_valid && (issue_ctx == CTX_W'(ctx)) && !issue_row0)
-                   || (ctx_q[ctx].aborted && !fifo_empty[ctx]);
+                   || (ctx_aborted[ctx] && !fifo_empty[ctx]);
     end
   end
 

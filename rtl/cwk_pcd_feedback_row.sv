@@ -93,11 +93,11 @@ module cwk_pcd_feedback_row
   // ==========================================================================
   // Row stage
   // ==========================================================================
-  logic                     saturate;
-  logic        [  CODE_W:0] half_re;
-  logic        [  CODE_W:0] half_im;
-  logic signed [ ACC_W-1:0] row_sum_re;
-  logic signed [ ACC_W-1:0] row_sum_im;
+  logic                    saturate;
+  logic        [ CODE_W:0] half_re;
+  logic        [ CODE_W:0] half_im;
+  logic signed [ACC_W-1:0] row_sum_re;
+  logic signed [ACC_W-1:0] row_sum_im;
 
   // A line that is not effective subtracts nothing and passes unwrapped.
   assign saturate   = row_linear || (row_code < CODE_W'(2)) || !row_effective;
