@@ -107,7 +107,7 @@ module cwk_pcd_feedback
   endfunction
 
   function automatic logic [BUF_W-1:0] buf_line(input logic [LINE_W-1:0] line);
-    return BUF_W'(int'(line) % BUF_LINES);
+    return BUF_W'({1'b0, line} % (LINE_W + 1)'(BUF_LINES));
   endfunction
 
   function automatic logic [BEAT_W-1:0] line_beat(input logic [LINE_W-1:0] line);
@@ -399,7 +399,7 @@ module cwk_pcd_feedback
     if (ff_fb_v_rd_en) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (NUM_LANES * int'(ff_fb_v_rd_beat) + lane < NUM_LINES) begin
-          fb_ff_v_rd_data[lane] <= v_buf_q[ff_fb_v_rd_slot][BUF_W'(NUM_LANES * int'(ff_fb_v_rd_beat) + lane)];
+          fb_ff_v_rd_data[lane] <= v_buf_q[ff_fb_v_rd_slot][BUF_W'({ff_fb_v_rd_beat, 2'(lane)})];
         end else begin
           fb_ff_v_rd_data[lane] <= '0;
         end
@@ -619,8 +619,8 @@ module cwk_pcd_feedback
   always_ff @(posedge clk) begin
     if (beat_hit) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        ctx_u_q[beat_ctx][BUF_W'(NUM_LANES*int'(ing_fb_beat.beat)+lane)] <= ing_fb_beat.data[lane];
-        ctx_code_q[beat_ctx][BUF_W'(NUM_LANES * int'(ing_fb_beat.beat) + lane)] <= ing_fb_beat.codes[lane];
+        ctx_u_q[beat_ctx][BUF_W'({ing_fb_beat.beat, 2'(lane)})] <= ing_fb_beat.data[lane];
+        ctx_code_q[beat_ctx][BUF_W'({ing_fb_beat.beat, 2'(lane)})] <= ing_fb_beat.codes[lane];
       end
     end
   end
