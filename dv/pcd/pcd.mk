@@ -1,0 +1,196 @@
+# ============================================================================
+# pcd.mk : lint, model self-test and top-level tests of the precoder
+# ============================================================================
+
+SHELL := /bin/bash
+
+ifndef SIMULATOR_RUN
+include tools/tools.mk
+endif
+
+PCD_BUILD_DIR ?= build/pcd-dv
+PCD_LOG_DIR   := $(PCD_BUILD_DIR)/logs
+PCD_RESULTS   ?= build/pcd/results.txt
+PCD_NPROC     ?= 2
+
+# ============================================================================
+# Sources and builds
+# ============================================================================
+PCD_RTL_LIST     := rtl/cwk_pcd.f
+PCD_CHK_LIST     := $(wildcard rtl/cwk_pcd_chk.f)
+PCD_TB_LIST      := dv/pcd/tb/cwk_pcd_tb.f
+PCD_RTL_WAIVERS  := rtl/cwk_pcd_lint.vlt
+PCD_TB_WAIVERS   := dv/pcd/tb/cwk_pcd_tb.vlt
+PCD_TEST_LIST    := dv/pcd/tests/tests.txt
+PCD_KNOWN_ISSUES ?= dv/tests/known_issues.txt
+
+PCD_RTL_SOURCES   := $(wildcard rtl/cwk_pcd*.sv rtl/cwk_pcd*.f rtl/chk/cwk_pcd*.sv) \
+                     rtl/cwk_cmul.sv rtl/cwk_fifo_sync.sv rtl/cwk_ram_1r1w.sv \
+                     rtl/cwk_reset_sync.sv rtl/cwk_round_sat.sv $(PCD_RTL_WAIVERS)
+PCD_TB_SOURCES    := $(wildcard dv/pcd/tb/*.sv dv/pcd/tb/*.svh dv/pcd/tb/*.f) $(PCD_TB_WAIVERS)
+PCD_MODEL_DIR     := dv/pcd/model
+PCD_MODEL_CORE    := $(PCD_MODEL_DIR)/cwk_pcd_model.c $(PCD_MODEL_DIR)/cwk_pcd_model_regs.c
+PCD_MODEL_C       := $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/cwk_pcd_model_chan.c \
+                     $(PCD_MODEL_DIR)/cwk_pcd_chan.c
+PCD_MODEL_SOURCES := $(PCD_MODEL_C) $(wildcard $(PCD_MODEL_DIR)/*.h)
+
+# Shipped builds, and a 64-tone build for the tests that need no full size
+PCD_CONFIGS         := default l2t4 l8
+PCD_TEST_CONFIGS    := default t64 l8 l2t4
+PCD_DEFINES_default :=
+PCD_DEFINES_t64     := +define+CWK_PCD_MAX_TONES=64
+PCD_DEFINES_l8      := +define+CWK_PCD_NUM_LINES=8
+PCD_DEFINES_l2t4    := +define+CWK_PCD_NUM_LINES=2 +define+CWK_PCD_MAX_TONES=4
+
+PCD_CHK_FILES = $(if $(PCD_CHK_LIST),-f $(PCD_CHK_LIST))
+
+# ============================================================================
+# Lint
+# ============================================================================
+PCD_VERILATOR_LINT := verilator --lint-only -Wall --timescale 1ns/1ps
+PCD_SLANG_LINT     := slang -q --timescale 1ns/1ps
+
+.PHONY: pcd-lint pcd-lint-rtl pcd-lint-tb
+pcd-lint: pcd-lint-rtl pcd-lint-tb
+
+pcd-lint-rtl:
+	@for config in $(PCD_CONFIGS); do \
+	  case $$config in \
+	    default) defines="$(PCD_DEFINES_default)";; \
+	    l2t4)    defines="$(PCD_DEFINES_l2t4)";; \
+	    l8)      defines="$(PCD_DEFINES_l8)";; \
+	  esac; \
+	  echo "pcd-lint: $$config build"; \
+	  $(PCD_VERILATOR_LINT) $$defines $(PCD_RTL_WAIVERS) -f $(PCD_RTL_LIST) \
+	    --top-module cwk_pcd || exit 1; \
+	  $(PCD_SLANG_LINT) $$defines -f $(PCD_RTL_LIST) --top cwk_pcd || exit 1; \
+	done
+
+# The testbench with the design and the bound checkers, in every test build
+pcd-lint-tb:
+	@for config in $(PCD_TEST_CONFIGS); do \
+	  case $$config in \
+	    default) defines="$(PCD_DEFINES_default)";; \
+	    t64)     defines="$(PCD_DEFINES_t64)";; \
+	    l2t4)    defines="$(PCD_DEFINES_l2t4)";; \
+	    l8)      defines="$(PCD_DEFINES_l8)";; \
+	  esac; \
+	  echo "pcd-lint: testbench, $$config build"; \
+	  $(PCD_VERILATOR_LINT) --timing $$defines $(PCD_RTL_WAIVERS) $(PCD_TB_WAIVERS) \
+	    -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) --top-module tb || exit 1; \
+	  $(PCD_SLANG_LINT) $$defines -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) \
+	    --top tb || exit 1; \
+	done
+
+# ============================================================================
+# Reference model
+# ============================================================================
+PCD_VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+PCD_MODEL_BUILD    := $(PCD_BUILD_DIR)/model
+PCD_MODEL_LIB      := $(PCD_MODEL_BUILD)/libcwk_pcd_model.a
+PCD_MODEL_OBJECTS  := $(patsubst $(PCD_MODEL_DIR)/%.c,$(PCD_MODEL_BUILD)/%.o,$(PCD_MODEL_C))
+PCD_MODEL_CFLAGS   := -O2 -fPIC -std=c99 -Wall -Wextra -Werror \
+                      -I$(PCD_VERILATOR_ROOT)/include/vltstd -I$(PCD_MODEL_DIR)
+
+$(PCD_MODEL_BUILD)/%.o: $(PCD_MODEL_DIR)/%.c $(wildcard $(PCD_MODEL_DIR)/*.h)
+	@mkdir -p $(@D)
+	$(CC) $(PCD_MODEL_CFLAGS) -c $< -o $@
+
+$(PCD_MODEL_LIB): $(PCD_MODEL_OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(PCD_MODEL_BUILD)/model_selftest: $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/model_selftest.c \
+                                   $(wildcard $(PCD_MODEL_DIR)/*.h)
+	@mkdir -p $(@D)
+	$(CC) $(PCD_MODEL_CFLAGS) -o $@ $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/model_selftest.c -lm
+
+.PHONY: pcd-model-test
+pcd-model-test: $(PCD_MODEL_BUILD)/model_selftest
+	$(PCD_MODEL_BUILD)/model_selftest
+
+# ============================================================================
+# Testbench builds
+# ============================================================================
+PCD_VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+                     --x-initial unique --x-assign unique --top-module tb -O3
+
+$(PCD_BUILD_DIR)/vl_%/Vtb: $(PCD_RTL_SOURCES) $(PCD_TB_SOURCES) $(PCD_MODEL_LIB)
+	@mkdir -p $(@D)
+	@echo "build: precoder testbench for $* in verilator"
+	@$(PCD_VERILATOR_SIM) $(PCD_DEFINES_$*) $(PCD_RTL_WAIVERS) $(PCD_TB_WAIVERS) \
+	  -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) $(abspath $(PCD_MODEL_LIB)) -LDFLAGS -lm \
+	  -Mdir $(@D) -o Vtb -j $(PCD_NPROC) \
+	  > $(PCD_BUILD_DIR)/vl_$*.build.log 2>&1 || (tail -40 $(PCD_BUILD_DIR)/vl_$*.build.log; exit 1)
+
+.PHONY: pcd-build
+pcd-build: $(foreach config,$(PCD_TEST_CONFIGS),$(PCD_BUILD_DIR)/vl_$(config)/Vtb)
+
+# ============================================================================
+# Top-level tests
+# ============================================================================
+# A line of the test list names a test, a build, a simulator and a seed,
+# followed by optional plusargs. A test's id is pcd.test.build.simulator.seed,
+# and its log ends with the exit status.
+PCD_TEST_IDS  := $(shell awk '!/^\#/ && NF >= 4 {print "pcd." $$1 "." $$2 "." $$3 "." $$4}' $(PCD_TEST_LIST))
+PCD_TEST_LOGS := $(PCD_TEST_IDS:%=$(PCD_LOG_DIR)/%.log)
+PCD_TEST_TIMEOUT ?= 1800
+
+pcd_field = $(word $(2),$(subst ., ,$(1)))
+pcd_prereq = $(if $(filter verilator,$(call pcd_field,$(1),4)),$(PCD_BUILD_DIR)/vl_$(call pcd_field,$(1),3)/Vtb,$(PCD_RTL_SOURCES) $(PCD_TB_SOURCES) $(PCD_MODEL_SOURCES))
+pcd_plusargs = $(shell awk '!/^\#/ && "pcd." $$1 "." $$2 "." $$3 "." $$4 == "$(1)" {for (i = 5; i <= NF; i++) printf "%s ", $$i}' $(PCD_TEST_LIST))
+pcd_sim_files = $(PCD_DEFINES_$(1)) -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST)
+
+.SECONDEXPANSION:
+$(PCD_LOG_DIR)/pcd.%.log: $$(call pcd_prereq,pcd.$$*) $(PCD_TEST_LIST)
+	@mkdir -p $(@D)
+	@id=pcd.$*; rc=0; \
+	if [ "$(call pcd_field,pcd.$*,4)" = verilator ]; then \
+	  timeout $(PCD_TEST_TIMEOUT) $(PCD_BUILD_DIR)/vl_$(call pcd_field,pcd.$*,3)/Vtb \
+	    +TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) \
+	    +verilator+seed+$(call pcd_field,pcd.$*,5) +verilator+rand+reset+2 \
+	    +verilator+error+limit+50 $(call pcd_plusargs,pcd.$*) > $@.tmp 2>&1 || rc=$$?; \
+	else \
+	  timeout $(PCD_TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call pcd_sim_files,$(call pcd_field,pcd.$*,3)),$(PCD_MODEL_C) -I $(PCD_MODEL_DIR),$(call pcd_field,pcd.$*,5),+TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) $(call pcd_plusargs,pcd.$*)) \
+	    > $@.tmp 2>&1 || rc=$$?; \
+	fi; \
+	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
+	grep -h "^RESULT" $@ | sed "s/^/$$id: /" || true; \
+	echo "ran: $$id (exit $$rc)"
+
+$(PCD_BUILD_DIR)/unit.pcd_model.log: FORCE_PCD
+	@mkdir -p $(@D)
+	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/pcd.mk pcd-model-test > $@.tmp 2>&1 || rc=$$?; \
+	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_model (exit $$rc)"
+
+.PHONY: FORCE_PCD pcd-top-tests
+FORCE_PCD:
+pcd-top-tests: $(PCD_TEST_LOGS)
+
+# One test alone: make -f dv/pcd/pcd.mk pcd-test-one TEST=name CFG=build SIM=simulator SEED=n
+TEST ?= smoke
+CFG  ?= t64
+SIM  ?= verilator
+SEED ?= 1
+
+.PHONY: pcd-test-one
+pcd-test-one:
+	@rm -f $(PCD_LOG_DIR)/pcd.$(TEST).$(CFG).$(SIM).$(SEED).log
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk $(PCD_LOG_DIR)/pcd.$(TEST).$(CFG).$(SIM).$(SEED).log
+	@tail -5 $(PCD_LOG_DIR)/pcd.$(TEST).$(CFG).$(SIM).$(SEED).log
+
+# Builds run one at a time and tests two at a time. Known failures are
+# counted as failed and reported, but do not fail the target.
+.PHONY: pcd-test
+pcd-test:
+	@mkdir -p $(dir $(PCD_RESULTS))
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k pcd-build || true
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k -j $(PCD_NPROC) \
+	  $(PCD_BUILD_DIR)/unit.pcd_model.log pcd-top-tests || true
+	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_RESULTS) \
+	  unit.pcd_model:$(PCD_BUILD_DIR)/unit.pcd_model.log \
+	  $(foreach id,$(PCD_TEST_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
+
+.PHONY: pcd-clean
+pcd-clean:
+	rm -rf $(PCD_BUILD_DIR) $(dir $(PCD_RESULTS))
