@@ -30,8 +30,8 @@ PCD_RTL_SOURCES   := $(wildcard rtl/cwk_pcd*.sv rtl/cwk_pcd*.f rtl/chk/cwk_pcd*.
 PCD_TB_SOURCES    := $(wildcard dv/pcd/tb/*.sv dv/pcd/tb/*.svh dv/pcd/tb/*.f) $(PCD_TB_WAIVERS)
 PCD_MODEL_DIR     := dv/pcd/model
 PCD_MODEL_CORE    := $(PCD_MODEL_DIR)/cwk_pcd_model.c $(PCD_MODEL_DIR)/cwk_pcd_model_regs.c
-PCD_MODEL_C       := $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/cwk_pcd_model_chan.c \
-                     $(PCD_MODEL_DIR)/cwk_pcd_chan.c
+PCD_CHAN_C        ?= $(PCD_MODEL_DIR)/cwk_pcd_chan.c
+PCD_MODEL_C       := $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/cwk_pcd_model_chan.c $(PCD_CHAN_C)
 PCD_MODEL_SOURCES := $(PCD_MODEL_C) $(wildcard $(PCD_MODEL_DIR)/*.h)
 
 # Shipped builds, and a 64-tone build for the tests that need no full size
@@ -88,11 +88,17 @@ pcd-lint-tb:
 PCD_VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 PCD_MODEL_BUILD    := $(PCD_BUILD_DIR)/model
 PCD_MODEL_LIB      := $(PCD_MODEL_BUILD)/libcwk_pcd_model.a
-PCD_MODEL_OBJECTS  := $(patsubst $(PCD_MODEL_DIR)/%.c,$(PCD_MODEL_BUILD)/%.o,$(PCD_MODEL_C))
+PCD_MODEL_OBJECTS  := $(foreach source,$(PCD_MODEL_C),$(PCD_MODEL_BUILD)/$(notdir $(source:.c=.o)))
 PCD_MODEL_CFLAGS   := -O2 -fPIC -std=c99 -Wall -Wextra -Werror \
-                      -I$(PCD_VERILATOR_ROOT)/include/vltstd -I$(PCD_MODEL_DIR)
+                      -I$(PCD_VERILATOR_ROOT)/include/vltstd -I$(PCD_MODEL_DIR) -I$(dir $(PCD_CHAN_C))
 
 $(PCD_MODEL_BUILD)/%.o: $(PCD_MODEL_DIR)/%.c $(wildcard $(PCD_MODEL_DIR)/*.h)
+	@mkdir -p $(@D)
+	$(CC) $(PCD_MODEL_CFLAGS) -c $< -o $@
+
+# The channel library, written apart from the model, may come from elsewhere
+# in a trial run.
+$(PCD_MODEL_BUILD)/$(notdir $(PCD_CHAN_C:.c=.o)): $(PCD_CHAN_C) $(wildcard $(PCD_MODEL_DIR)/*.h)
 	@mkdir -p $(@D)
 	$(CC) $(PCD_MODEL_CFLAGS) -c $< -o $@
 
@@ -151,7 +157,7 @@ $(PCD_LOG_DIR)/pcd.%.log: $$(call pcd_prereq,pcd.$$*) $(PCD_TEST_LIST)
 	    +verilator+seed+$(call pcd_field,pcd.$*,5) +verilator+rand+reset+2 \
 	    +verilator+error+limit+50 $(call pcd_plusargs,pcd.$*) > $@.tmp 2>&1 || rc=$$?; \
 	else \
-	  timeout $(PCD_TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call pcd_sim_files,$(call pcd_field,pcd.$*,3)),$(PCD_MODEL_C) -I $(PCD_MODEL_DIR),$(call pcd_field,pcd.$*,5),+TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) $(call pcd_plusargs,pcd.$*)) \
+	  timeout $(PCD_TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call pcd_sim_files,$(call pcd_field,pcd.$*,3)),$(PCD_MODEL_C) -I $(PCD_MODEL_DIR) -I $(dir $(PCD_CHAN_C)),$(call pcd_field,pcd.$*,5),+TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) $(call pcd_plusargs,pcd.$*)) \
 	    > $@.tmp 2>&1 || rc=$$?; \
 	fi; \
 	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \

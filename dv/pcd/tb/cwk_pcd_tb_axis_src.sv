@@ -95,8 +95,7 @@ module cwk_pcd_tb_axis_src
   endfunction
 
   // Earliest cycle in which the beat after one accepted in cycle now may
-  // appear on the bus. Beats at the limits come as late as allowed, one
-  // cycle ahead of their limit so that a ready slave takes them on it, and
+  // appear on the bus. Beats at the limits come as late as allowed, and
   // tones start at the full-load rate.
   function automatic longint unsigned schedule_next(input longint unsigned now,
                                                     input in_beat_t done_beat);
@@ -118,7 +117,7 @@ module cwk_pcd_tb_axis_src
           if (group_of(queue[1]) == 0) begin
             earliest = tone_start + longint'((GROUPS * 35 + 1) / 2);
           end else begin
-            earliest = tone_start + longint'(group_limit(group_of(queue[1]))) - 1;
+            earliest = tone_start + longint'(group_limit(group_of(queue[1])));
           end
           if (earliest <= now) earliest = now + 1;
         end
