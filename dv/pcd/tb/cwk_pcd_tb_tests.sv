@@ -369,6 +369,7 @@ module cwk_pcd_tb_tests;
         "packet_faults":   test_packet_faults();
         "packet_traffic":  test_packet_traffic();
         "commit_hold":     test_commit_hold();
+        "commit_race":     test_commit_race();
         "tone_count":      test_tone_count();
         "backpressure":    test_backpressure();
         "full_scale":      test_full_scale();

@@ -313,3 +313,52 @@ task automatic test_host_read();
   wait_traffic();
   check_counters();
 endtask
+
+// ----------------------------------------------------------------------------
+// The first beat of a tone offered across the last beat of a packet for it
+// ----------------------------------------------------------------------------
+// The offer moves from a few packet beats before the last one to after it,
+// so the beat is accepted before, with or after the packet's last beat; the
+// model orders the two within a cycle as the specification does.
+task automatic test_commit_race();
+  int unsigned tones;
+  int unsigned same_cycle;
+  tones      = min_int(8, MAX_TONES);
+  same_cycle = 0;
+  set_tone_count(tones);
+  load_sets(tones, 8192, 2);
+  set_lines(ALL_LINES);
+  for (int offset = 6; offset >= -2; offset--) begin
+    in_beat_t        beats[$];
+    int unsigned     tone;
+    longint unsigned beats_before;
+    longint unsigned first_beat;
+    tone = 1 + (int'(offset + 2) % int'(tones - 1));
+    build_symbol(rng, take_symbol(), 1'b0, tone_count, ALL_LINES, DATA_POINTS, CODES_RANDOM,
+                 FRAME_OK, 0, beats);
+    push_beats(beats, 0, int'(tone * GROUPS));
+    wait_traffic();
+    send_packet(tone, 8192, 2);
+    if (offset >= 0) begin
+      while (tb.u_coef_src.pending() > offset && tb.rst_n) @(posedge tb.clk);
+    end else begin
+      tb.u_coef_src.wait_idle();
+      repeat (-offset) @(posedge tb.clk);
+    end
+    beats_before = tb.u_scoreboard.beats_in;
+    push_beats(beats, int'(tone * GROUPS), beats.size());
+    while (tb.u_scoreboard.beats_in == beats_before) @(posedge tb.clk);
+    first_beat = tb.u_scoreboard.cycle;
+    tb.u_coef_src.wait_idle();
+    if (first_beat == tb.u_scoreboard.last_packet_cycle) same_cycle++;
+    result($sformatf("commit_race_offset_%0d", offset),
+           $sformatf("%0d", longint'(first_beat) - longint'(tb.u_scoreboard.last_packet_cycle)));
+    wait_traffic();
+    send_symbol();
+    wait_traffic();
+  end
+  result("commit_race_same_cycle", $sformatf("%0d", same_cycle));
+  wait_commits();
+  check_images(tones);
+  check_counters();
+endtask
