@@ -62,186 +62,133 @@ module cwk_pcd_ingress
   localparam line_set_t BUILT_LINES = built_lines();
 
   // ==========================================================================
-  // Port beat
+  // Port beat and replay entry
   // ==========================================================================
-  tuser_in_t port_user;
-  logic      accept;
-  logic      peek;
-  logic      ready_q;
-  logic      start_gate_q;
-  logic      start_hold;
+  // A beat that starts a new symbol while the current one is open is taken
+  // into the replay entry. The cycle that takes it closes the old symbol and
+  // aborts its open tone, and the beat starts the new symbol from the entry
+  // in a later cycle, so a start and an abort never share a cycle.
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    tuser_in_t         user;
+    logic              last;
+  } in_beat_t;
 
-  assign port_user     = tuser_in_t'(s_axis_tuser);
-  assign s_axis_tready = ready_q && !start_hold;
-  assign accept        = s_axis_tvalid && s_axis_tready;
-  assign peek          = s_axis_tvalid && !s_axis_tready;
+  in_beat_t port_beat;
+  in_beat_t replay_q;
+  in_beat_t in_beat;
+  logic     replay_valid_q;
+  logic     port_accept;
+  logic     ready_q;
+  logic     start_gate_q;
+  logic     start_hold;
+
+  assign port_beat.data = s_axis_tdata;
+  assign port_beat.user = tuser_in_t'(s_axis_tuser);
+  assign port_beat.last = s_axis_tlast;
+
+  assign s_axis_tready  = ready_q && !start_hold;
+  assign port_accept    = s_axis_tvalid && s_axis_tready;
+  assign in_beat        = replay_valid_q ? replay_q : port_beat;
 
   // ==========================================================================
   // Framing state
   // ==========================================================================
-  logic                         frame_open_q;
-  logic                         frame_error_q;
-  logic                         tone_open_q;
-  logic      [    SYMBOL_W-1:0] frame_symbol_q;
-  logic                         frame_sync_q;
-  line_set_t                    frame_valid_q;
-  logic      [TUSER_TONE_W-1:0] exp_tone_q;
-  logic      [     GROUP_W-1:0] exp_group_q;
-  logic      [TUSER_TONE_W-1:0] last_tone_q;
+  logic                           frame_open_q;
+  logic                           frame_error_q;
+  logic                           tone_open_q;
+  logic        [    SYMBOL_W-1:0] frame_symbol_q;
+  logic                           frame_sync_q;
+  line_set_t                      frame_valid_q;
+  logic        [TUSER_TONE_W-1:0] exp_tone_q;
+  logic        [     GROUP_W-1:0] exp_group_q;
+  logic        [TUSER_TONE_W-1:0] last_tone_q;
 
   // ==========================================================================
   // Classification
   // ==========================================================================
-  logic                         zero_pos;
-  logic                         new_index;
-  logic                         cut_seen;
-  logic                         starts;
-  logic                         at_last_start;
-  logic                         at_last_open;
-  logic                         pos_bad;
-  logic                         fields_bad;
-  logic                         error_start;
-  logic                         error_open;
-  logic                         bypass;
-  logic                         tone_first;
-  logic                         abort_beat;
-  logic                         first_error;
-  logic      [TUSER_TONE_W-1:0] cfg_last_tone;
+  tuser_base_t                    in_user;
+  logic                           zero_pos;
+  logic                           new_index;
+  logic                           cut_seen;
+  logic                           starts;
+  logic                           at_last_start;
+  logic                           at_last_open;
+  logic                           pos_bad;
+  logic                           fields_bad;
+  logic                           error_start;
+  logic                           error_open;
+  logic                           bypass;
+  logic                           tone_first;
+  logic                           abort_beat;
+  logic                           first_error;
+  logic        [TUSER_TONE_W-1:0] cfg_last_tone;
 
+  assign in_user = in_beat.user.base;
   assign cfg_last_tone = TUSER_TONE_W'(reg_ing_cfg.tone_count - TONE_CNT_W'(1));
 
   // symbol boundary
-  assign zero_pos = (port_user.base.tone == '0) && (port_user.base.group == '0);
-  assign new_index = port_user.base.symbol != frame_symbol_q;
+  assign zero_pos = (in_user.tone == '0) && (in_user.group == '0);
+  assign new_index = in_user.symbol != frame_symbol_q;
   assign cut_seen = frame_open_q && zero_pos && new_index;
   assign starts = !frame_open_q;
 
   // per-beat checks
   assign at_last_start = (reg_ing_cfg.tone_count == TONE_CNT_W'(1)) && (LAST_GROUP == '0);
-  assign at_last_open  = (port_user.base.tone == last_tone_q) && (port_user.base.group == LAST_GROUP);
-  assign pos_bad = (port_user.base.tone != exp_tone_q) || (port_user.base.group != exp_group_q);
-  assign fields_bad    = new_index || (port_user.base.sync != frame_sync_q)
-                         || (port_user.base.line_valid != frame_valid_q);
-  assign error_start = !zero_pos || (s_axis_tlast != at_last_start);
-  assign error_open = pos_bad || fields_bad || (s_axis_tlast != at_last_open);
+  assign at_last_open = (in_user.tone == last_tone_q) && (in_user.group == LAST_GROUP);
+  assign pos_bad = (in_user.tone != exp_tone_q) || (in_user.group != exp_group_q);
+  assign fields_bad    = new_index || (in_user.sync != frame_sync_q)
+                         || (in_user.line_valid != frame_valid_q);
+  assign error_start = !zero_pos || (in_beat.last != at_last_start);
+  assign error_open = pos_bad || fields_bad || (in_beat.last != at_last_open);
 
   assign bypass = starts ? error_start : (frame_error_q || error_open);
-  assign tone_first = !bypass && (port_user.base.group == '0);
+  assign tone_first = !bypass && (in_user.group == '0);
   assign abort_beat = !starts && tone_open_q && error_open;
   assign first_error = starts ? error_start : (!frame_error_q && error_open);
 
   // expected position after this beat
   logic [TUSER_TONE_W-1:0] base_tone;
   logic [     GROUP_W-1:0] base_group;
-  logic [TUSER_TONE_W-1:0] exp_tone_d;
-  logic [     GROUP_W-1:0] exp_group_d;
+  logic [TUSER_TONE_W-1:0] exp_tone_next;
+  logic [     GROUP_W-1:0] exp_group_next;
 
   assign base_tone  = starts ? '0 : exp_tone_q;
   assign base_group = starts ? '0 : exp_group_q;
 
   always_comb begin
     if (base_group == LAST_GROUP) begin
-      exp_tone_d  = base_tone + TUSER_TONE_W'(1);
-      exp_group_d = '0;
+      exp_tone_next  = base_tone + TUSER_TONE_W'(1);
+      exp_group_next = '0;
     end else begin
-      exp_tone_d  = base_tone;
-      exp_group_d = base_group + GROUP_W'(1);
+      exp_tone_next  = base_tone;
+      exp_group_next = base_group + GROUP_W'(1);
     end
   end
-
-  // ==========================================================================
-  // Symbol cut
-  // ==========================================================================
-  // A new symbol that starts while the current one is open is taken in two
-  // steps. The cycle that sees it closes the old symbol and aborts its open
-  // tone, and the beat is accepted as a symbol start in a later cycle, so a
-  // start and an abort never share a cycle.
-  logic cut_now;
-
-  assign cut_now = peek && cut_seen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_open_q   <= 1'b0;
-      frame_error_q  <= 1'b0;
-      tone_open_q    <= 1'b0;
-      frame_symbol_q <= '0;
-      frame_sync_q   <= 1'b0;
-      frame_valid_q  <= '0;
-      exp_tone_q     <= '0;
-      exp_group_q    <= '0;
-      last_tone_q    <= '0;
-    end else if (accept) begin
-      frame_open_q  <= !s_axis_tlast;
-      frame_error_q <= bypass;
-      tone_open_q   <= !bypass && (port_user.base.group != LAST_GROUP);
-      exp_tone_q    <= exp_tone_d;
-      exp_group_q   <= exp_group_d;
-      if (starts) begin
-        frame_symbol_q <= port_user.base.symbol;
-        frame_sync_q   <= port_user.base.sync;
-        frame_valid_q  <= port_user.base.line_valid;
-        last_tone_q    <= cfg_last_tone;
-      end
-    end else if (cut_now) begin
-      frame_open_q <= 1'b0;
-      tone_open_q  <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // Symbol latch
-  // ==========================================================================
-  logic                       sym_start;
-  line_set_t                  port_effective;
-  logic                       port_linear;
-  line_set_t                  sym_effective_q;
-  logic                       sym_linear_q;
-  logic      [TONE_CNT_W-1:0] sym_tone_count_q;
-
-  assign sym_start      = accept && starts;
-  assign port_effective = reg_ing_cfg.line_enable & port_user.base.line_valid & BUILT_LINES;
-  assign port_linear    = reg_ing_cfg.linear || port_user.base.sync;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sym_effective_q  <= '0;
-      sym_linear_q     <= 1'b0;
-      sym_tone_count_q <= TONE_CNT_W'(MAX_TONES);
-    end else if (sym_start) begin
-      sym_effective_q  <= port_effective;
-      sym_linear_q     <= port_linear;
-      sym_tone_count_q <= reg_ing_cfg.tone_count;
-    end
-  end
-
-  assign ing_reg_effective  = sym_effective_q;
-  assign ing_reg_tone_count = sym_tone_count_q;
 
   // ==========================================================================
   // Tone resources
   // ==========================================================================
+  logic                  admit;
   logic                  tone_start;
   logic [     CTX_W-1:0] ctx_used_q;
+  logic [     CTX_W-1:0] ctx_used_d;
   logic [SLOT_CNT_W-1:0] slot_used_q;
+  logic [SLOT_CNT_W-1:0] slot_used_d;
   logic [    SLOT_W-1:0] next_slot_q;
   logic [    SLOT_W-1:0] cur_slot_q;
 
-  assign tone_start = accept && tone_first;
+  assign tone_start  = admit && tone_first;
+  assign ctx_used_d  = ctx_used_q + CTX_W'(tone_start) - CTX_W'(fb_ing_ctx_release);
+  assign slot_used_d = slot_used_q + SLOT_CNT_W'(tone_start) - SLOT_CNT_W'(ff_ing_slot_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_used_q <= '0;
-    end else if (tone_start != fb_ing_ctx_release) begin
-      ctx_used_q <= tone_start ? ctx_used_q + CTX_W'(1) : ctx_used_q - CTX_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      ctx_used_q  <= '0;
       slot_used_q <= '0;
-    end else if (tone_start != ff_ing_slot_release) begin
-      slot_used_q <= tone_start ? slot_used_q + SLOT_CNT_W'(1) : slot_used_q - SLOT_CNT_W'(1);
+    end else begin
+      ctx_used_q  <= ctx_used_d;
+      slot_used_q <= slot_used_d;
     end
   end
 
@@ -261,6 +208,7 @@ module cwk_pcd_ingress
   // A tone reserves the order entries of all its beats at its first beat.
   // Later beats of an open tone use the reservation, including the beat that
   // aborts it, and an abort returns what is left.
+  logic                cut_take;
   logic [CREDIT_W-1:0] credit_q;
   logic [CREDIT_W-1:0] credit_take;
   logic [CREDIT_W-1:0] credit_back;
@@ -272,7 +220,7 @@ module cwk_pcd_ingress
   always_comb begin
     credit_take = '0;
     credit_back = CREDIT_W'(egr_ing_pop);
-    if (accept) begin
+    if (admit) begin
       if (tone_first) begin
         credit_take = CREDIT_W'(NUM_BEATS);
       end else if (!tone_open_q) begin
@@ -280,7 +228,7 @@ module cwk_pcd_ingress
       end else if (abort_beat) begin
         credit_back = credit_back + tone_unused - CREDIT_W'(1);
       end
-    end else if (cut_now && tone_open_q) begin
+    end else if (cut_take && tone_open_q) begin
       credit_back = credit_back + tone_unused;
     end
   end
@@ -296,35 +244,131 @@ module cwk_pcd_ingress
   end
 
   // ==========================================================================
-  // Acceptance
+  // Admission
   // ==========================================================================
-  // Ready is a flop. A beat is looked at in a cycle in which it waits, and
-  // ready rises in the next cycle if its resources are free then, which the
-  // stream protocol makes safe because the beat is held until accepted.
-  // Resources only come back while a beat waits, apart from the pending
-  // commits and the feedforward backlog, which are checked again in the cycle
-  // of acceptance from registered inputs.
-  logic              may_start;
   logic              start_free;
-  logic              ready_d;
-  logic [TONE_W-1:0] gate_tone_q;
   logic              pending_hit;
   logic              backlog_full;
+  logic              replay_ok;
+  logic [TONE_W-1:0] gate_tone_q;
 
-  // a superset of tone_first that ignores the TLAST check
-  assign may_start = (port_user.base.group == '0)
-                     && (starts ? zero_pos : (!frame_error_q && !pos_bad && !fields_bad));
+  assign start_free   = (ctx_used_q != CTX_W'(FB_CONTEXTS))
+                        && (slot_used_q != SLOT_CNT_W'(TONE_SLOTS))
+                        && (credit_q >= CREDIT_W'(NUM_BEATS));
+  assign backlog_full = ff_ing_waiting > (SLOT_W + 1)'(FF_BACKLOG);
 
-  assign start_free = (ctx_used_q != CTX_W'(FB_CONTEXTS))
-                      && (slot_used_q != SLOT_CNT_W'(TONE_SLOTS))
-                      && (credit_q >= CREDIT_W'(NUM_BEATS));
+  // The one tone that the next port beat can start is known from the state,
+  // so its pending check uses registered inputs only. A replayed beat is a
+  // symbol start at tone 0.
+  always_comb begin
+    logic [TONE_W-1:0] tone;
+    tone        = replay_valid_q ? '0 : gate_tone_q;
+    pending_hit = 1'b0;
+    for (int entry = 0; entry < STAGE_PKTS; entry++) begin
+      if (store_ing_pending[entry].valid && (store_ing_pending[entry].tone == tone)) begin
+        pending_hit = 1'b1;
+      end
+    end
+  end
+
+  assign start_hold = start_gate_q && (pending_hit || backlog_full);
+  assign replay_ok  = tone_first ? (start_free && !pending_hit && !backlog_full) : (credit_q != '0);
+
+  assign cut_take   = port_accept && cut_seen;
+  assign admit      = (port_accept && !cut_seen) || (replay_valid_q && replay_ok);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+    end else if (cut_take || admit) begin
+      replay_valid_q <= cut_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cut_take) begin
+      replay_q <= port_beat;
+    end
+  end
+
+  // framing state after this cycle
+  logic frame_open_d;
+  logic frame_error_d;
+  logic tone_open_d;
 
   always_comb begin
-    ready_d = peek && !cut_seen && !store_all_fill_busy;
-    if (may_start) begin
-      ready_d = ready_d && start_free;
-    end else if (!tone_open_q) begin
-      ready_d = ready_d && (credit_q != '0);
+    frame_open_d  = frame_open_q;
+    frame_error_d = frame_error_q;
+    tone_open_d   = tone_open_q;
+    if (admit) begin
+      frame_open_d  = !in_beat.last;
+      frame_error_d = bypass;
+      tone_open_d   = !bypass && (in_user.group != LAST_GROUP);
+    end else if (cut_take) begin
+      frame_open_d = 1'b0;
+      tone_open_d  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q   <= 1'b0;
+      frame_error_q  <= 1'b0;
+      tone_open_q    <= 1'b0;
+      frame_symbol_q <= '0;
+      frame_sync_q   <= 1'b0;
+      frame_valid_q  <= '0;
+      exp_tone_q     <= '0;
+      exp_group_q    <= '0;
+      last_tone_q    <= '0;
+    end else begin
+      frame_open_q  <= frame_open_d;
+      frame_error_q <= frame_error_d;
+      tone_open_q   <= tone_open_d;
+      if (admit) begin
+        exp_tone_q  <= exp_tone_next;
+        exp_group_q <= exp_group_next;
+      end
+      if (admit && starts) begin
+        frame_symbol_q <= in_user.symbol;
+        frame_sync_q   <= in_user.sync;
+        frame_valid_q  <= in_user.line_valid;
+        last_tone_q    <= cfg_last_tone;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ready
+  // ==========================================================================
+  // Ready is a flop, set for any beat the next cycle may bring. Inside a tone
+  // the next beat needs nothing, because its order entry is reserved. Between
+  // tones and between symbols the next beat can start only the expected tone
+  // (tone 0 at a symbol start), so the tone's resources are asked for ahead,
+  // and its pending commit and the feedforward backlog are checked in the
+  // cycle of acceptance. After a framing error a beat needs one entry.
+  logic              ready_d;
+  logic              start_gate_d;
+  logic [TONE_W-1:0] gate_tone_d;
+  logic              start_free_d;
+
+  assign start_free_d = (ctx_used_d != CTX_W'(FB_CONTEXTS))
+                        && (slot_used_d != SLOT_CNT_W'(TONE_SLOTS))
+                        && (credit_d >= CREDIT_W'(NUM_BEATS));
+  assign gate_tone_d = !frame_open_d ? '0 : TONE_W'(admit ? exp_tone_next : exp_tone_q);
+
+  always_comb begin
+    ready_d      = 1'b0;
+    start_gate_d = 1'b0;
+    if (store_all_fill_busy || (replay_valid_q ? !admit : cut_take)) begin
+      ready_d = 1'b0;
+    end else if (tone_open_d) begin
+      ready_d = 1'b1;
+    end else if (frame_open_d && frame_error_d) begin
+      ready_d = credit_d != '0;
+    end else begin
+      ready_d      = start_free_d;
+      start_gate_d = 1'b1;
     end
   end
 
@@ -332,33 +376,50 @@ module cwk_pcd_ingress
     if (!rst_n) begin
       ready_q      <= 1'b0;
       start_gate_q <= 1'b0;
+      gate_tone_q  <= '0;
     end else begin
       ready_q      <= ready_d;
-      start_gate_q <= ready_d && may_start;
+      start_gate_q <= start_gate_d;
+      gate_tone_q  <= gate_tone_d;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (peek) begin
-      gate_tone_q <= port_user.base.tone[TONE_W-1:0];
+  // ==========================================================================
+  // Symbol latch
+  // ==========================================================================
+  logic                       sym_start;
+  line_set_t                  in_effective;
+  logic                       in_linear;
+  line_set_t                  sym_effective_q;
+  logic                       sym_linear_q;
+  logic      [TONE_CNT_W-1:0] sym_tone_count_q;
+
+  assign sym_start    = admit && starts;
+  assign in_effective = reg_ing_cfg.line_enable & in_user.line_valid & BUILT_LINES;
+  assign in_linear    = reg_ing_cfg.linear || in_user.sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_effective_q  <= '0;
+      sym_linear_q     <= 1'b0;
+      sym_tone_count_q <= TONE_CNT_W'(MAX_TONES);
+    end else if (sym_start) begin
+      sym_effective_q  <= in_effective;
+      sym_linear_q     <= in_linear;
+      sym_tone_count_q <= reg_ing_cfg.tone_count;
     end
   end
 
-  always_comb begin
-    pending_hit = 1'b0;
-    for (int entry = 0; entry < STAGE_PKTS; entry++) begin
-      if (store_ing_pending[entry].valid && (store_ing_pending[entry].tone == gate_tone_q)) begin
-        pending_hit = 1'b1;
-      end
-    end
-  end
-
-  assign backlog_full = ff_ing_waiting > (SLOT_W + 1)'(FF_BACKLOG);
-  assign start_hold   = start_gate_q && (pending_hit || backlog_full);
+  assign ing_reg_effective  = sym_effective_q;
+  assign ing_reg_tone_count = sym_tone_count_q;
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  logic abort_now;
+
+  assign abort_now = (admit && abort_beat) || (cut_take && tone_open_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_all_start_valid <= 1'b0;
@@ -369,11 +430,11 @@ module cwk_pcd_ingress
       ing_reg_malformed   <= 1'b0;
     end else begin
       ing_all_start_valid <= tone_start;
-      ing_fb_beat_valid   <= accept && !bypass;
-      ing_all_abort_valid <= (accept && abort_beat) || (cut_now && tone_open_q);
-      ing_egr_push        <= accept;
+      ing_fb_beat_valid   <= admit && !bypass;
+      ing_all_abort_valid <= abort_now;
+      ing_egr_push        <= admit;
       ing_reg_symbol      <= sym_start;
-      ing_reg_malformed   <= (accept && first_error) || (cut_now && !frame_error_q);
+      ing_reg_malformed   <= (admit && first_error) || (cut_take && !frame_error_q);
     end
   end
 
@@ -381,25 +442,25 @@ module cwk_pcd_ingress
   always_ff @(posedge clk) begin
     if (tone_start) begin
       ing_all_start.slot      <= next_slot_q;
-      ing_all_start.tone      <= port_user.base.tone[TONE_W-1:0];
-      ing_all_start.effective <= starts ? port_effective : sym_effective_q;
-      ing_all_start.linear    <= starts ? port_linear : sym_linear_q;
+      ing_all_start.tone      <= in_user.tone[TONE_W-1:0];
+      ing_all_start.effective <= starts ? in_effective : sym_effective_q;
+      ing_all_start.linear    <= starts ? in_linear : sym_linear_q;
     end
   end
 
   // beat to the feedback
   always_ff @(posedge clk) begin
-    if (accept && !bypass) begin
+    if (admit && !bypass) begin
       ing_fb_beat.slot  <= tone_first ? next_slot_q : cur_slot_q;
-      ing_fb_beat.beat  <= port_user.base.group[BEAT_W-1:0];
-      ing_fb_beat.codes <= port_user.codes;
-      ing_fb_beat.data  <= beat_t'(s_axis_tdata);
+      ing_fb_beat.beat  <= in_user.group[BEAT_W-1:0];
+      ing_fb_beat.codes <= in_beat.user.codes;
+      ing_fb_beat.data  <= beat_t'(in_beat.data);
     end
   end
 
   // abort of the open tone
   always_ff @(posedge clk) begin
-    if ((accept && abort_beat) || cut_now) begin
+    if (abort_now) begin
       ing_all_abort.slot  <= cur_slot_q;
       ing_all_abort.beats <= BEAT_CNT_W'(exp_group_q);
     end
@@ -407,11 +468,11 @@ module cwk_pcd_ingress
 
   // order entry
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (admit) begin
       ing_egr_entry.bypass <= bypass;
-      ing_egr_entry.last   <= s_axis_tlast;
-      ing_egr_entry.user   <= port_user.base;
-      ing_egr_entry.data   <= s_axis_tdata;
+      ing_egr_entry.last   <= in_beat.last;
+      ing_egr_entry.user   <= in_user;
+      ing_egr_entry.data   <= in_beat.data;
     end
   end
 

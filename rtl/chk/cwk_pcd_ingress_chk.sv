@@ -31,9 +31,13 @@ module cwk_pcd_ingress_chk
     input egr_entry_t                    ing_egr_entry,
     input logic                          ing_reg_symbol,
     input logic                          ing_reg_malformed,
-    input logic                          accept,
+    input logic                          admit,
     input logic                          tone_start,
-    input logic                          cut_now,
+    input logic                          cut_take,
+    input logic                          replay_valid_q,
+    input tuser_base_t                   in_user,
+    input logic         [    DATA_W-1:0] in_data,
+    input logic                          in_last,
     input logic                          tone_open_q,
     input logic         [  CREDIT_W-1:0] credit_q,
     input logic         [     CTX_W-1:0] ctx_used_q,
@@ -47,10 +51,6 @@ module cwk_pcd_ingress_chk
   initial clock_seen = 1'b0;
 
   always @(posedge clk) clock_seen <= 1'b1;
-
-  tuser_in_t port_user;
-
-  assign port_user = tuser_in_t'(s_axis_tuser);
 
   // --------------------------------------------------------------------------
   // Stream rules
@@ -85,7 +85,7 @@ module cwk_pcd_ingress_chk
     pending_hit = 1'b0;
     for (int entry = 0; entry < STAGE_PKTS; entry++) begin
       if (store_ing_pending[entry].valid
-          && (store_ing_pending[entry].tone == port_user.base.tone[TONE_W-1:0])) begin
+          && (store_ing_pending[entry].tone == in_user.tone[TONE_W-1:0])) begin
         pending_hit = 1'b1;
       end
     end
@@ -104,16 +104,21 @@ module cwk_pcd_ingress_chk
 
   a_start_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) tone_start |-> !pending_hit)
-  else $error("first beat of tone %0d accepted while its packet is pending", port_user.base.tone);
+  else $error("first beat of tone %0d admitted while its packet is pending", in_user.tone);
 
   a_start_abort_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(ing_all_start_valid && ing_all_abort_valid))
   else $error("tone start and abort in one cycle");
 
-  a_cut_no_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_now |-> !accept)
-  else $error("symbol cut in a cycle that accepts a beat");
+  // a beat that cuts the open symbol waits in the replay entry alone
+  a_cut_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_take |=> replay_valid_q)
+  else $error("symbol cut without its beat in the replay entry");
+
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid_q |-> !s_axis_tready)
+  else $error("port ready while a beat waits in the replay entry");
 
   // --------------------------------------------------------------------------
   // Resources
@@ -173,27 +178,46 @@ module cwk_pcd_ingress_chk
 
   a_abort_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (accept || cut_now) && !tone_open_q |=> !ing_all_abort_valid)
+    (admit || cut_take) && !tone_open_q |=> !ing_all_abort_valid)
   else $error("abort without an open tone");
 
   // --------------------------------------------------------------------------
   // Order entries
   // --------------------------------------------------------------------------
-  // Every accepted beat is pushed once, in the next cycle, as it came in.
+  // Every admitted beat is pushed once, in the next cycle, as it came in.
   a_push_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_egr_push == $past(accept))
-  else $error("order push does not follow the accepted beat");
+  assert property (@(posedge clk) disable iff (!rst_n) ing_egr_push == $past(admit))
+  else $error("order push does not follow the admitted beat");
 
   a_push_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_egr_push |-> (ing_egr_entry.data == $past(
-      s_axis_tdata
+      in_data
   )) && (ing_egr_entry.user == $past(
-      port_user.base
+      in_user
   )) && (ing_egr_entry.last == $past(
-      s_axis_tlast
+      in_last
   )))
   else $error("order entry differs from its input beat");
+
+  // every port beat is admitted once, directly or from the replay entry
+  int unsigned accepted_q;
+  int unsigned admitted_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 0;
+      admitted_q <= 0;
+    end else begin
+      accepted_q <= accepted_q + 32'(s_axis_tvalid && s_axis_tready);
+      admitted_q <= admitted_q + 32'(admit);
+    end
+  end
+
+  a_beats_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accepted_q - admitted_q == 32'(replay_valid_q))
+  else $error("accepted and admitted beats differ by %0d", accepted_q - admitted_q);
 
   a_beat_precoded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -249,9 +273,13 @@ bind cwk_pcd_ingress cwk_pcd_ingress_chk #(
     .ing_egr_entry      (ing_egr_entry),
     .ing_reg_symbol     (ing_reg_symbol),
     .ing_reg_malformed  (ing_reg_malformed),
-    .accept             (accept),
+    .admit              (admit),
     .tone_start         (tone_start),
-    .cut_now            (cut_now),
+    .cut_take           (cut_take),
+    .replay_valid_q     (replay_valid_q),
+    .in_user            (in_user),
+    .in_data            (in_beat.data),
+    .in_last            (in_beat.last),
     .tone_open_q        (tone_open_q),
     .credit_q           (credit_q),
     .ctx_used_q         (ctx_used_q),
