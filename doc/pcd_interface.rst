@@ -313,8 +313,10 @@ beat of tone t is not accepted. A later packet waits behind a pending one, so a
 tone in flight can delay the commits of other tones.
 
 Every tone of every symbol is therefore computed with one whole coefficient
-set, the one last committed before its first beat was accepted, and the words
-of that set are not written while the tone is in flight.
+set, the one last committed before the tone was admitted, and the words of
+that set are not written while the tone is in flight. The first read of a
+tone's words is the read of its header word, so a tone uses the set that the
+feedback RAM holds when that read is issued.
 
 6 Lines
 =======
@@ -356,12 +358,17 @@ symbol.
 8 Flow Control and Latency
 ==========================
 
-The first beat of a tone is accepted only when the block can take the whole
+The first beat of a tone is admitted only when the block can take the whole
 tone: a feedback context, a v buffer and an egress credit are free, at most
 one tone waits for the feedforward, no packet for the tone is pending, and the
-identity fill has ended. Other beats are accepted when the egress order FIFO
-has room. Output beats wait for ``m_axis_tready`` without limit, and the block
-stops accepting input when its buffers fill.
+identity fill has ended. A tone's first beat is admitted in the cycle it is
+accepted, with one exception: a beat of tone 0, group 0 with a new symbol index
+that arrives while a tone of the current symbol is open is accepted into a
+one-beat holding entry, and is admitted from there once the open tone has been
+aborted and the conditions above hold. No other beat is accepted while the
+entry is taken. Other beats are accepted when the egress order FIFO has room,
+at up to one beat a cycle. Output beats wait for ``m_axis_tready`` without
+limit, and the block stops accepting input when its buffers fill.
 
 The latency of a tone runs from the acceptance of its first input beat to the
 acceptance of its last output beat with ``m_axis_tready`` high. It is at most
