@@ -15,9 +15,10 @@ module cwk_pcd_feedback_chk
 
     // ports
     input logic                        ing_all_start_valid,
-    input tone_start_t                 ing_all_start,
+    input logic        [   SLOT_W-1:0] start_slot,
     input logic                        ing_fb_beat_valid,
-    input tone_beat_t                  ing_fb_beat,
+    input logic        [   SLOT_W-1:0] beat_slot,
+    input logic        [   BEAT_W-1:0] beat_index,
     input logic                        ing_all_abort_valid,
     input tone_abort_t                 ing_all_abort,
     input logic                        fb_store_rd_en,
@@ -101,13 +102,13 @@ module cwk_pcd_feedback_chk
   else $error("tone started with every feedback context taken");
 
   a_start_with_beat0 :
-  assert property (ing_all_start_valid |-> ing_fb_beat_valid && (ing_fb_beat.beat == '0)
-                   && (ing_fb_beat.slot == ing_all_start.slot))
+  assert property (ing_all_start_valid |-> ing_fb_beat_valid && (beat_index == '0)
+                   && (beat_slot == start_slot))
   else $error("tone start without its first beat");
 
   a_start_slot_order :
-  assert property (ing_all_start_valid |-> ing_all_start.slot == start_slot_q)
-  else $error("tone start on slot %0d, expected %0d", ing_all_start.slot, start_slot_q);
+  assert property (ing_all_start_valid |-> start_slot == start_slot_q)
+  else $error("tone start on slot %0d, expected %0d", start_slot, start_slot_q);
 
   a_start_not_abort :
   assert property (!(ing_all_start_valid && ing_all_abort_valid))
@@ -115,12 +116,12 @@ module cwk_pcd_feedback_chk
 
   a_beat_has_ctx :
   assert property (ing_fb_beat_valid |-> beat_hit)
-  else $error("beat for slot %0d matches no live context", ing_fb_beat.slot);
+  else $error("beat for slot %0d matches no live context", beat_slot);
 
   a_beat_in_order :
   assert property (ing_fb_beat_valid && !ing_all_start_valid
-                   |-> BEAT_CNT_W'(ing_fb_beat.beat) == ctx_beats[beat_ctx])
-  else $error("beat %0d out of order", ing_fb_beat.beat);
+                   |-> BEAT_CNT_W'(beat_index) == ctx_beats[beat_ctx])
+  else $error("beat %0d out of order", beat_index);
 
   a_beat_youngest :
   assert property (ing_fb_beat_valid && !ing_all_start_valid |-> beat_ctx == ring_prev(tail))
@@ -351,9 +352,10 @@ bind cwk_pcd_feedback cwk_pcd_feedback_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .ing_all_start_valid(ing_all_start_valid),
-    .ing_all_start      (ing_all_start),
+    .start_slot         (ing_all_start.slot),
     .ing_fb_beat_valid  (ing_fb_beat_valid),
-    .ing_fb_beat        (ing_fb_beat),
+    .beat_slot          (ing_fb_beat.slot),
+    .beat_index         (ing_fb_beat.beat),
     .ing_all_abort_valid(ing_all_abort_valid),
     .ing_all_abort      (ing_all_abort),
     .fb_store_rd_en     (fb_store_rd_en),
