@@ -97,7 +97,12 @@ module cwk_pcd_egress
   beat_t      head_x;
   tuser_out_t out_user;
 
-  assign head_x = ff_egr_tone.x[order_head.user.group[BEAT_W-1:0]];
+  // a one-beat build takes its single beat whatever the group field says
+  if (NUM_BEATS > 1) begin : g_beat_select
+    assign head_x = ff_egr_tone.x[order_head.user.group[$clog2(NUM_BEATS)-1:0]];
+  end else begin : g_beat_one
+    assign head_x = ff_egr_tone.x[0];
+  end
 
   assign out_user.tag    = head_bypass ? '0 : ff_egr_tone.tag;
   assign out_user.bypass = head_bypass;
