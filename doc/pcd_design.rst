@@ -65,16 +65,39 @@ credits of the tone at its first beat.
 3.1 Ingress
 -----------
 
-Outputs are registered and follow the acceptance of their beat by one cycle.
+Outputs are registered and follow the admission of their beat by one cycle.
 For the first beat of a tone ``ing_all_start_valid`` and ``ing_fb_beat_valid``
-pulse together. Every accepted beat pushes one ``egr_entry_t`` with its input
+pulse together. Every admitted beat pushes one ``egr_entry_t`` with its input
 data, TUSER and TLAST, and with ``bypass`` set for a beat that is not precoded.
 At the first framing error inside a tone the ingress pulses
 ``ing_all_abort_valid`` with the slot and the number of beats of the tone
-already accepted. A start and an abort are never valid in the same cycle, so a
-beat that starts a new symbol while a tone is in progress waits one cycle.
-``ing_reg_symbol`` pulses once a symbol at its first beat and
+already admitted. ``ing_reg_symbol`` pulses once a symbol at its first beat and
 ``ing_reg_malformed`` once a malformed symbol.
+
+``s_axis_tready`` is a flop and the slave takes a beat every cycle. Ready is
+set ahead for any beat the next cycle may bring, as listed below. The pending
+packets and ``ff_ing_waiting`` are compared in the cycle of acceptance, with
+the tone that the state names, so no port input reaches ``s_axis_tready``.
+
+.. table:: Ready for the next beat
+
+   ==========================  ===================================================
+   State after this cycle      Ready when
+   ==========================  ===================================================
+   Inside a tone               Always, the beat's order entry is reserved
+   Between tones of a symbol   The next tone's context, slot and G credits are free
+   Between symbols             Tone 0's context, slot and G credits are free
+   After a framing error       One credit is free
+   ==========================  ===================================================
+
+A tone reserves the order entries of all its G beats at its first beat. Later
+beats of the tone use the reservation, the beat that aborts it included, and
+the abort returns the rest. A beat of tone 0 and group 0 with a new index that
+arrives while a symbol is open closes that symbol and waits in a one-beat replay
+entry. The cycle that takes it aborts the open tone, and the beat is admitted
+from the entry as a symbol start in a later cycle, so a start and an abort are
+never valid in the same cycle. No port beat is accepted while the entry is
+taken.
 
 3.2 Feedback
 ------------
@@ -105,6 +128,31 @@ egress as one ``tone_out_t`` per tone on a valid and ready handshake.
 ``ff_reg_busy`` is high in every cycle the lanes apply a word, and
 ``ff_reg_sat_count`` counts the saturated samples of a cycle.
 
+The v beat of the input group is read one cycle before its P word arrives, so
+both reach the lanes together. A pair passes the multiplier input register and
+the two multiplier stages, and the unit diagonal v_i x 2^(15+s_P) joins the
+first pair of output i in its own input group. The accumulators are 41 bits
+wide, one more than the pair sums, because the diagonal term reaches 2^39 at
+s_P = 7. Output beat m is rounded in the cycle after the last input group
+applies its last pair to it, and the tone's record is written to a two-entry
+output queue with the last beat. A tone starts in the lanes only when the
+tones in the lanes and in the output queue leave room for its record, so egress
+backpressure stalls the lanes at a tone boundary and never inside a tone.
+
+.. table:: Feedforward pipeline, from the read of a P word
+
+   =====  ===========================================================
+   Cycle  Stage
+   =====  ===========================================================
+   0      P word read issued
+   2      v beat read issued to the feedback
+   3      P word and v beat at the lanes, pair decode and effective gate
+   4      Multiplier input register
+   5      Partial products
+   6      Products summed, accumulate with the diagonal term
+   7      Output beat rounded and saturated, record written
+   =====  ===========================================================
+
 3.4 Egress
 ----------
 
@@ -113,7 +161,9 @@ The egress holds the order FIFO of EGR_DEPTH entries. A head entry with
 waits for the head tone record and leaves with ``x`` of its group and the
 record's tag, or, when the record is aborted, with its own data, the bypass
 flag and tag 0. The record is consumed after its ``beats`` entries.
-``egr_ing_pop`` pulses for every beat that leaves.
+``egr_ing_pop`` pulses for every beat that leaves the FIFO for the output
+register, which holds one beat and is reloaded in the cycle its beat is
+accepted.
 
 3.5 Coefficient Store
 ---------------------
