@@ -29,31 +29,73 @@ module cwk_pcd_egress
   // ==========================================================================
   // Order FIFO
   // ==========================================================================
-  localparam int ENTRY_W = $bits(egr_entry_t);
+  // The entries are kept in two FIFOs that move together, data and sideband,
+  // because one array of the whole entry exceeds the largest flop memory that
+  // synthesis accepts.
+  typedef struct packed {
+    logic        bypass;
+    logic        last;
+    tuser_base_t user;
+  } side_t;
+
+  localparam int SIDE_W = $bits(side_t);
 
   egr_entry_t                 order_head;
-  logic       [  ENTRY_W-1:0] order_head_bits;
+  side_t                      side_in;
+  logic       [   SIDE_W-1:0] side_head_bits;
+  side_t                      side_head;
+  logic       [   DATA_W-1:0] data_head;
   logic                       order_empty;
   logic                       order_full;
   logic       [EGR_CNT_W-1:0] order_count;
   logic                       order_pop;
 
+  // the data FIFO's level follows the sideband's
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       data_empty;
+  logic                       data_full;
+  logic       [EGR_CNT_W-1:0] data_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign side_in.bypass = ing_egr_entry.bypass;
+  assign side_in.last   = ing_egr_entry.last;
+  assign side_in.user   = ing_egr_entry.user;
+
   cwk_fifo_sync #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(SIDE_W),
       .DEPTH(EGR_DEPTH)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (ing_egr_push),
-      .push_data(ing_egr_entry),
+      .push_data(side_in),
       .pop      (order_pop),
-      .pop_data (order_head_bits),
+      .pop_data (side_head_bits),
       .empty    (order_empty),
       .full     (order_full),
       .count    (order_count)
   );
 
-  assign order_head = egr_entry_t'(order_head_bits);
+  cwk_fifo_sync #(
+      .WIDTH(DATA_W),
+      .DEPTH(EGR_DEPTH)
+  ) u_data_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ing_egr_push),
+      .push_data(ing_egr_entry.data),
+      .pop      (order_pop),
+      .pop_data (data_head),
+      .empty    (data_empty),
+      .full     (data_full),
+      .count    (data_count)
+  );
+
+  assign side_head         = side_t'(side_head_bits);
+  assign order_head.bypass = side_head.bypass;
+  assign order_head.last   = side_head.last;
+  assign order_head.user   = side_head.user;
+  assign order_head.data   = data_head;
 
   // ==========================================================================
   // Head rules
