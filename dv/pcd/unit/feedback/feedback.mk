@@ -1,0 +1,101 @@
+# ============================================================================
+# feedback.mk : precoder feedback unit tests
+# ============================================================================
+# Run from the repository root:
+#   make -f dv/pcd/unit/feedback/feedback.mk fb-test      every build and test
+#   make -f dv/pcd/unit/feedback/feedback.mk fb-sim-test  subset, event simulator
+#   make -f dv/pcd/unit/feedback/feedback.mk fb-lint      testbench lint
+
+SHELL := /bin/bash
+
+include tools/tools.mk
+
+FB_DIR   ?= dv/pcd/unit/feedback
+FB_BUILD ?= build/pcd-fb-dv
+FB_SEED  ?= 1
+FB_TESTS ?= identity reverse random_order worst_order contexts paced late codes linear \
+            effective fullscale zero scales abort reuse timing reset random
+FB_SIM_TESTS ?= identity worst_order codes abort timing
+
+FB_RTL ?= rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_round_sat.sv rtl/cwk_fifo_sync.sv \
+          rtl/cwk_ram_1r1w.sv $(sort $(wildcard rtl/cwk_pcd_feedback*.sv)) \
+          $(wildcard rtl/chk/cwk_fifo_sync_chk.sv rtl/chk/cwk_pcd_feedback_chk.sv)
+FB_TB  := $(FB_DIR)/fb_ref_pkg.sv $(FB_DIR)/cwk_pcd_feedback_tb.sv
+
+# builds: lines and largest tone count
+FB_BUILDS     ?= l16 l8 l2
+FB_LINES_l16  := 16
+FB_TONES_l16  := 2048
+FB_LINES_l8   := 8
+FB_TONES_l8   := 2048
+FB_LINES_l2   := 2
+FB_TONES_l2   := 4
+
+FB_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
+             --x-initial unique --x-assign unique -O1 -j 2 -CFLAGS -O0
+
+fb_defines = +define+CWK_PCD_NUM_LINES=$(FB_LINES_$(1)) +define+CWK_PCD_MAX_TONES=$(FB_TONES_$(1))
+
+.PHONY: fb-test fb-sim-test fb-lint $(FB_BUILDS:%=fb-build-%)
+
+# ----------------------------------------------------------------------------
+# Verilator: every test on every build
+# ----------------------------------------------------------------------------
+# A build that fails counts every test of that build as failed.
+fb-test:
+	@mkdir -p $(FB_BUILD); passed=0; failed=0; \
+	for build in $(FB_BUILDS); do \
+	  if ! $(MAKE) --no-print-directory -f $(FB_DIR)/feedback.mk fb-build-$$build; then \
+	    for test in $(FB_TESTS); do echo "FAILED feedback.$$build.$$test (no build)"; done; \
+	    failed=$$((failed + $(words $(FB_TESTS)))); continue; \
+	  fi; \
+	  for test in $(FB_TESTS); do \
+	    log=$(FB_BUILD)/$$build.$$test.log; rc=0; \
+	    timeout 600 $(FB_BUILD)/$$build/tb +TEST=$$test +SEED=$(FB_SEED) \
+	      +verilator+seed+$(FB_SEED) +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	    grep -h "^chain" $$log | sed "s/^/feedback.$$build.$$test: /"; \
+	    if [ $$rc -eq 0 ] && grep -q "^PASS $$test$$" $$log && ! grep -q "%Error" $$log; then \
+	      echo "passed feedback.$$build.$$test"; passed=$$((passed + 1)); \
+	    else \
+	      echo "FAILED feedback.$$build.$$test (exit $$rc, $$log)"; \
+	      grep -m 3 "ERROR\|%Error\|^FAIL" $$log | sed "s/^/  /"; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+$(FB_BUILDS:%=fb-build-%): fb-build-%:
+	@mkdir -p $(FB_BUILD)
+	@echo "build: feedback unit, $(FB_LINES_$*) lines"
+	@nice verilator $(FB_VFLAGS) --top-module tb $(call fb_defines,$*) \
+	  --Mdir $(FB_BUILD)/$* -o tb $(FB_DIR)/lint.vlt $(FB_RTL) $(FB_TB) \
+	  > $(FB_BUILD)/$*.build.log 2>&1 || { tail -30 $(FB_BUILD)/$*.build.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Event simulator: a subset on the default build
+# ----------------------------------------------------------------------------
+fb-sim-test:
+	@mkdir -p $(FB_BUILD); passed=0; failed=0; \
+	for test in $(FB_SIM_TESTS); do \
+	  log=$(FB_BUILD)/sim.$$test.log; rc=0; \
+	  timeout 900 $(call SIMULATOR_RUN,$(FB_RTL) $(FB_TB),,$(FB_SEED),+TEST=$$test +SEED=$(FB_SEED)) \
+	    > $$log 2>&1 || rc=$$?; \
+	  grep -h "^chain" $$log | sed "s/^/feedback.sim.$$test: /"; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$test$$" $$log; then \
+	    echo "passed feedback.sim.$$test"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAILED feedback.sim.$$test (exit $$rc, $$log)"; \
+	    grep -m 3 "ERROR\|rror\|^FAIL" $$log | sed "s/^/  /"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Lint of the testbench
+# ----------------------------------------------------------------------------
+fb-lint:
+	@for build in $(FB_BUILDS); do \
+	  echo "lint: feedback testbench, $$build"; \
+	  verilator --lint-only -Wall --timing --timescale 1ns/1ps $(FB_DIR)/lint.vlt --top-module tb \
+	    +define+CWK_PCD_NUM_LINES=$$(echo $$build | tr -dc 0-9) $(FB_RTL) $(FB_TB) || exit 1; \
+	done
