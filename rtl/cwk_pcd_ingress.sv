@@ -80,7 +80,7 @@ module cwk_pcd_ingress
   logic     replay_valid_q;
   logic     port_accept;
   logic     ready_q;
-  logic     start_gate_q;
+  logic     start_gate;
   logic     start_hold;
 
   assign port_beat.data = s_axis_tdata;
@@ -90,6 +90,12 @@ module cwk_pcd_ingress
   assign s_axis_tready  = ready_q && !start_hold;
   assign port_accept    = s_axis_tvalid && s_axis_tready;
   assign in_beat        = replay_valid_q ? replay_q : port_beat;
+
+  // Registers that only carry data load with every beat taken, admitted or
+  // not, so the admission decision drives the valid flops alone.
+  logic beat_take;
+
+  assign beat_take = port_accept || replay_valid_q;
 
   // ==========================================================================
   // Framing state
@@ -208,32 +214,39 @@ module cwk_pcd_ingress
   // A tone reserves the order entries of all its beats at its first beat.
   // Later beats of an open tone use the reservation, including the beat that
   // aborts it, and an abort returns what is left.
+  // Every outcome is summed from registers and selected by the
+  // classification last, which keeps the adders off the port path.
   logic                cut_take;
   logic [CREDIT_W-1:0] credit_q;
-  logic [CREDIT_W-1:0] credit_take;
-  logic [CREDIT_W-1:0] credit_back;
+  logic [CREDIT_W-1:0] credit_kept;
+  logic [CREDIT_W-1:0] credit_one;
+  logic [CREDIT_W-1:0] credit_tone;
+  logic [CREDIT_W-1:0] credit_abort;
+  logic [CREDIT_W-1:0] credit_cut;
   logic [CREDIT_W-1:0] credit_d;
   logic [CREDIT_W-1:0] tone_unused;
 
-  assign tone_unused = CREDIT_W'(NUM_BEATS) - CREDIT_W'(exp_group_q);
+  assign tone_unused  = CREDIT_W'(NUM_BEATS) - CREDIT_W'(exp_group_q);
+  assign credit_kept  = credit_q + CREDIT_W'(egr_ing_pop);
+  assign credit_one   = credit_kept - CREDIT_W'(1);
+  assign credit_tone  = credit_kept - CREDIT_W'(NUM_BEATS);
+  assign credit_abort = credit_kept + tone_unused - CREDIT_W'(1);
+  assign credit_cut   = credit_kept + tone_unused;
 
   always_comb begin
-    credit_take = '0;
-    credit_back = CREDIT_W'(egr_ing_pop);
+    credit_d = credit_kept;
     if (admit) begin
       if (tone_first) begin
-        credit_take = CREDIT_W'(NUM_BEATS);
+        credit_d = credit_tone;
       end else if (!tone_open_q) begin
-        credit_take = CREDIT_W'(1);
+        credit_d = credit_one;
       end else if (abort_beat) begin
-        credit_back = credit_back + tone_unused - CREDIT_W'(1);
+        credit_d = credit_abort;
       end
     end else if (cut_take && tone_open_q) begin
-      credit_back = credit_back + tone_unused;
+      credit_d = credit_cut;
     end
   end
-
-  assign credit_d = credit_q + credit_back - credit_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,11 +259,10 @@ module cwk_pcd_ingress
   // ==========================================================================
   // Admission
   // ==========================================================================
-  logic              start_free;
-  logic              pending_hit;
-  logic              backlog_full;
-  logic              replay_ok;
-  logic [TONE_W-1:0] gate_tone_q;
+  logic start_free;
+  logic pending_hit;
+  logic backlog_full;
+  logic replay_ok;
 
   assign start_free   = (ctx_used_q != CTX_W'(FB_CONTEXTS))
                         && (slot_used_q != SLOT_CNT_W'(TONE_SLOTS))
@@ -262,7 +274,7 @@ module cwk_pcd_ingress
   // symbol start at tone 0.
   always_comb begin
     logic [TONE_W-1:0] tone;
-    tone        = replay_valid_q ? '0 : gate_tone_q;
+    tone        = frame_open_q ? exp_tone_q[TONE_W-1:0] : '0;
     pending_hit = 1'b0;
     for (int entry = 0; entry < STAGE_PKTS; entry++) begin
       if (store_ing_pending[entry].valid && (store_ing_pending[entry].tone == tone)) begin
@@ -271,7 +283,10 @@ module cwk_pcd_ingress
     end
   end
 
-  assign start_hold = start_gate_q && (pending_hit || backlog_full);
+  // Between tones and between symbols the port beat can start only the tone
+  // the state expects.
+  assign start_gate = !replay_valid_q && !tone_open_q && !(frame_open_q && frame_error_q);
+  assign start_hold = start_gate && (pending_hit || backlog_full);
   assign replay_ok  = tone_first ? (start_free && !pending_hit && !backlog_full) : (credit_q != '0);
 
   assign cut_take   = port_accept && cut_seen;
@@ -325,11 +340,13 @@ module cwk_pcd_ingress
       frame_open_q  <= frame_open_d;
       frame_error_q <= frame_error_d;
       tone_open_q   <= tone_open_d;
-      if (admit) begin
+      // A cut beat also moves the expected position, which the symbol start
+      // that follows sets again.
+      if (beat_take) begin
         exp_tone_q  <= exp_tone_next;
         exp_group_q <= exp_group_next;
       end
-      if (admit && starts) begin
+      if (beat_take && starts) begin
         frame_symbol_q <= in_user.symbol;
         frame_sync_q   <= in_user.sync;
         frame_valid_q  <= in_user.line_valid;
@@ -347,40 +364,47 @@ module cwk_pcd_ingress
   // (tone 0 at a symbol start), so the tone's resources are asked for ahead,
   // and its pending commit and the feedforward backlog are checked in the
   // cycle of acceptance. After a framing error a beat needs one entry.
-  logic              ready_d;
-  logic              start_gate_d;
-  logic [TONE_W-1:0] gate_tone_d;
-  logic              start_free_d;
+  // The resources of the next cycle are bounded without this cycle's
+  // classification: a beat taken now may use one order entry, and it starts a
+  // tone and still leaves none open only in a one-beat build.
+  localparam int CTX_NEXT_W = CTX_W + 1;
+  localparam int SLOT_NEXT_W = SLOT_CNT_W + 1;
 
-  assign start_free_d = (ctx_used_d != CTX_W'(FB_CONTEXTS))
-                        && (slot_used_d != SLOT_CNT_W'(TONE_SLOTS))
-                        && (credit_d >= CREDIT_W'(NUM_BEATS));
-  assign gate_tone_d = !frame_open_d ? '0 : TONE_W'(admit ? exp_tone_next : exp_tone_q);
+  logic                   ready_d;
+  logic                   start_free_d;
+  logic                   take_starts;
+  logic [ CTX_NEXT_W-1:0] ctx_next_max;
+  logic [SLOT_NEXT_W-1:0] slot_next_max;
+  logic [   CREDIT_W-1:0] credit_next_min;
+
+  assign take_starts = (NUM_BEATS == 1) && beat_take;
+  assign ctx_next_max    = CTX_NEXT_W'(ctx_used_q) + CTX_NEXT_W'(take_starts)
+                           - CTX_NEXT_W'(fb_ing_ctx_release);
+  assign slot_next_max   = SLOT_NEXT_W'(slot_used_q) + SLOT_NEXT_W'(take_starts)
+                           - SLOT_NEXT_W'(ff_ing_slot_release);
+  assign credit_next_min = credit_q + CREDIT_W'(egr_ing_pop) - CREDIT_W'(beat_take);
+  assign start_free_d    = (ctx_next_max < CTX_NEXT_W'(FB_CONTEXTS))
+                           && (slot_next_max < SLOT_NEXT_W'(TONE_SLOTS))
+                           && (credit_next_min >= CREDIT_W'(NUM_BEATS));
 
   always_comb begin
-    ready_d      = 1'b0;
-    start_gate_d = 1'b0;
+    ready_d = 1'b0;
     if (store_all_fill_busy || (replay_valid_q ? !admit : cut_take)) begin
       ready_d = 1'b0;
     end else if (tone_open_d) begin
       ready_d = 1'b1;
     end else if (frame_open_d && frame_error_d) begin
-      ready_d = credit_d != '0;
+      ready_d = credit_next_min != '0;
     end else begin
-      ready_d      = start_free_d;
-      start_gate_d = 1'b1;
+      ready_d = start_free_d;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      start_gate_q <= 1'b0;
-      gate_tone_q  <= '0;
+      ready_q <= 1'b0;
     end else begin
-      ready_q      <= ready_d;
-      start_gate_q <= start_gate_d;
-      gate_tone_q  <= gate_tone_d;
+      ready_q <= ready_d;
     end
   end
 
@@ -440,7 +464,7 @@ module cwk_pcd_ingress
 
   // tone start
   always_ff @(posedge clk) begin
-    if (tone_start) begin
+    if (beat_take) begin
       ing_all_start.slot      <= next_slot_q;
       ing_all_start.tone      <= in_user.tone[TONE_W-1:0];
       ing_all_start.effective <= starts ? in_effective : sym_effective_q;
@@ -450,7 +474,7 @@ module cwk_pcd_ingress
 
   // beat to the feedback
   always_ff @(posedge clk) begin
-    if (admit && !bypass) begin
+    if (beat_take) begin
       ing_fb_beat.slot  <= tone_first ? next_slot_q : cur_slot_q;
       ing_fb_beat.beat  <= in_user.group[BEAT_W-1:0];
       ing_fb_beat.codes <= in_beat.user.codes;
@@ -468,7 +492,7 @@ module cwk_pcd_ingress
 
   // order entry
   always_ff @(posedge clk) begin
-    if (admit) begin
+    if (beat_take) begin
       ing_egr_entry.bypass <= bypass;
       ing_egr_entry.last   <= in_beat.last;
       ing_egr_entry.user   <= in_user;
