@@ -9,9 +9,9 @@ module cwk_pcd_coef_store_chk
   input logic rst_n,
 
   // coefficient stream
-  input logic              s_coef_tvalid,
-  input logic              s_coef_tready,
-  input logic              s_coef_tlast,
+  input logic s_coef_tvalid,
+  input logic s_coef_tready,
+  input logic s_coef_tlast,
 
   // RAM ports
   input logic                 fb_ram_rd_en,
@@ -32,14 +32,14 @@ module cwk_pcd_coef_store_chk
   input logic                 store_ff_rd_valid,
 
   // tone flight
-  input logic              ing_all_start_valid,
-  input tone_start_t       ing_all_start,
-  input logic              ing_all_abort_valid,
-  input tone_abort_t       ing_all_abort,
-  input logic              ff_store_flight_end,
-  input logic [SLOT_W-1:0] ff_store_flight_slot,
-  input pending_set_t      store_ing_pending,
-  input logic              store_all_fill_busy,
+  input logic                      ing_all_start_valid,
+  input tone_start_t               ing_all_start,
+  input logic                      ing_all_abort_valid,
+  input tone_abort_t               ing_all_abort,
+  input logic                      ff_store_flight_end,
+  input logic         [SLOT_W-1:0] ff_store_flight_slot,
+  input pending_set_t              store_ing_pending,
+  input logic                      store_all_fill_busy,
 
   // register unit
   input logic       reg_store_host_valid,
@@ -101,10 +101,12 @@ module cwk_pcd_coef_store_chk
   assign fb_write_tone = TONE_W'(int'(fb_ram_wr_addr) / FB_STRIDE);
   assign ff_write_tone = TONE_W'(int'(ff_ram_wr_addr) / FF_STRIDE);
   assign fb_write_used = int'(fb_ram_wr_addr) % FB_STRIDE < FB_WORDS;
-  assign fb_write_open = !in_flight(fb_write_tone)
-                      && !(ing_all_start_valid && ing_all_start.tone == fb_write_tone);
-  assign ff_write_open = !in_flight(ff_write_tone)
-                      && !(ing_all_start_valid && ing_all_start.tone == ff_write_tone);
+  assign fb_write_open = !in_flight(
+    fb_write_tone
+  ) && !(ing_all_start_valid && ing_all_start.tone == fb_write_tone);
+  assign ff_write_open = !in_flight(
+    ff_write_tone
+  ) && !(ing_all_start_valid && ing_all_start.tone == ff_write_tone);
 
   // Packets taken and commits ended before this cycle
   int unsigned ok_total_q;
@@ -129,9 +131,23 @@ module cwk_pcd_coef_store_chk
     end
   end
 
+  // Cycles since the last commit was decided, which blocks the next one
+  // until its last staging read
+  int unsigned commit_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_age_q <= COMMIT_CYCLES;
+    end else if (commit_start) begin
+      commit_age_q <= 1;
+    end else if (commit_age_q < COMMIT_CYCLES) begin
+      commit_age_q <= commit_age_q + 1;
+    end
+  end
+
   // Tones of the checked packets in arrival order
-  logic [STAGE_PKTS-1:0][TONE_W-1:0] order_q;
-  int unsigned                       order_count_q;
+  logic        [STAGE_PKTS-1:0][TONE_W-1:0] order_q;
+  int unsigned                              order_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +187,10 @@ module cwk_pcd_coef_store_chk
   // ==========================================================================
   // Fill and stream
   // ==========================================================================
+  a_ready_when_free :
+  assert property (!store_all_fill_busy && store_reg_stage_count < 2'd2 |-> s_coef_tready)
+  else $error("coefficient stream not ready with a staging buffer free");
+
   a_not_ready_in_fill :
   assert property (store_all_fill_busy |-> !s_coef_tready)
   else $error("coefficient beat taken during the fill");
@@ -234,6 +254,12 @@ module cwk_pcd_coef_store_chk
   assert property (commit_start |-> !in_flight(commit_tone)
                                     && !(ing_all_start_valid && ing_all_start.tone == commit_tone))
   else $error("commit started for a tone in flight or being admitted");
+
+  a_commit_first_free :
+  assert property (order_count_q > 0 && commit_age_q >= COMMIT_CYCLES && !in_flight(order_q[0])
+                   && !(ing_all_start_valid && ing_all_start.tone == order_q[0])
+                   |-> commit_start)
+  else $error("oldest packet not committed in the first cycle it may");
 
   a_commit_fb_words :
   assert property (commit_start |-> ##3 fb_ram_wr_en [*FB_WORDS])

@@ -15,11 +15,11 @@ module cwk_pcd_regs_chk
   input logic        pslverr,
   input logic        irq,
 
-  input cfg_t        reg_ing_cfg,
-  input logic        reg_store_host_valid,
-  input host_req_t   reg_store_host_req,
-  input logic        store_reg_host_done,
-  input logic        host_busy,
+  input cfg_t      reg_ing_cfg,
+  input logic      reg_store_host_valid,
+  input host_req_t reg_store_host_req,
+  input logic      store_reg_host_done,
+  input logic      host_busy,
 
   input logic              counter_clear,
   input logic [STAT_W-1:0] symbol_count,
