@@ -217,8 +217,16 @@ module cwk_pcd_feedback
     end
   end
 
-  assign fb_store_rd_en   = rd_issue;
-  assign fb_store_rd_addr = ctx_tone_q[rd_ctx].base + FB_ADDR_W'(ctx_q[rd_ctx].rd_word);
+  // A starting tone reads its header at once when no older context takes
+  // the port, which saves a cycle of its chain.
+  logic                 rd_start;
+  logic [FB_ADDR_W-1:0] start_base;
+
+  assign start_base = FB_ADDR_W'(ing_all_start.tone) * FB_ADDR_W'(FB_STRIDE);
+  assign rd_start = ing_all_start_valid && !rd_issue;
+  assign fb_store_rd_en = rd_issue || rd_start;
+  assign fb_store_rd_addr = rd_issue ? ctx_tone_q[rd_ctx].base + FB_ADDR_W'(ctx_q[rd_ctx].rd_word)
+                                     : start_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,7 +234,11 @@ module cwk_pcd_feedback
         rd_tag_q[stage] <= '0;
       end
     end else begin
-      rd_tag_q[0] <= '{valid: rd_issue, ctx: rd_ctx, header: ctx_q[rd_ctx].rd_word == '0};
+      if (rd_issue) begin
+        rd_tag_q[0] <= '{valid: 1'b1, ctx: rd_ctx, header: ctx_q[rd_ctx].rd_word == '0};
+      end else begin
+        rd_tag_q[0] <= '{valid: rd_start, ctx: tail, header: 1'b1};
+      end
       for (int stage = 1; stage < RAM_RD_LAT; stage++) begin
         rd_tag_q[stage] <= rd_tag_q[stage-1];
       end
@@ -530,10 +542,11 @@ module cwk_pcd_feedback
 
       // open
       if (ing_all_start_valid && (tail == CTX_W'(ctx))) begin
-        ctx_d[ctx]        = '0;
-        ctx_d[ctx].valid  = 1'b1;
-        ctx_d[ctx].slot   = ing_all_start.slot;
-        ctx_d[ctx].rx_row = LINE_W'(1);
+        ctx_d[ctx]         = '0;
+        ctx_d[ctx].valid   = 1'b1;
+        ctx_d[ctx].slot    = ing_all_start.slot;
+        ctx_d[ctx].rd_word = RD_WORD_W'(rd_start);
+        ctx_d[ctx].rx_row  = LINE_W'(1);
       end
 
       // beats and abort
@@ -603,7 +616,7 @@ module cwk_pcd_feedback
         ctx_tone_q[ctx].tone      <= ing_all_start.tone;
         ctx_tone_q[ctx].effective <= ing_all_start.effective;
         ctx_tone_q[ctx].linear    <= ing_all_start.linear;
-        ctx_tone_q[ctx].base      <= FB_ADDR_W'(ing_all_start.tone) * FB_ADDR_W'(FB_STRIDE);
+        ctx_tone_q[ctx].base      <= start_base;
         ctx_tone_q[ctx].tag       <= '0;
         ctx_tone_q[ctx].scale_b   <= '0;
         ctx_tone_q[ctx].scale_p   <= '0;

@@ -47,6 +47,7 @@ module cwk_pcd_feedback_chk
 
     // reads and prefetch
     input logic                   rd_issue,
+    input logic                   rd_start,
     input logic [      CTX_W-1:0] rd_ctx,
     input logic [FB_CONTEXTS-1:0] rd_pending,
     input logic [   PF_CNT_W-1:0] rd_words_pending[FB_CONTEXTS],
@@ -140,7 +141,11 @@ module cwk_pcd_feedback_chk
   // Feedback RAM reads
   // ==========================================================================
   a_rd_port :
-  assert property (fb_store_rd_en == rd_issue);
+  assert property (fb_store_rd_en == (rd_issue || rd_start));
+
+  a_rd_start :
+  assert property (rd_start |-> ing_all_start_valid && !rd_issue)
+  else $error("header read of a starting tone without its start");
 
   a_rd_live_ctx :
   assert property (rd_issue |-> ctx_valid[rd_ctx] && !ctx_aborted[rd_ctx])
@@ -380,6 +385,7 @@ bind cwk_pcd_feedback cwk_pcd_feedback_chk #(
     .abort_ctx          (abort_ctx),
     .done_pop           (done_pop),
     .rd_issue           (rd_issue),
+    .rd_start           (rd_start),
     .rd_ctx             (rd_ctx),
     .rd_pending         (rd_pending),
     .rd_words_pending   (rd_words_pending),
