@@ -101,8 +101,9 @@ module cwk_pcd_regs
 
   assign strobe_full = &pstrb;
 
-  function automatic logic [31:0] merge(input logic [31:0] current);
-    return (current & ~strobe_mask) | (pwdata & strobe_mask);
+  function automatic logic [31:0] merge(input logic [31:0] current, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (current & ~mask) | (data & mask);
   endfunction
 
   // ==========================================================================
@@ -273,7 +274,7 @@ module cwk_pcd_regs
   logic                    write_refused;
   logic                    access_error;
 
-  assign merged_tone_count  = merge(value_tone_count);
+  assign merged_tone_count  = merge(value_tone_count, pwdata, strobe_mask);
   assign tone_field         = merged_tone_count[TONE_FIELD_W-1:0];
   assign tone_count_invalid = tone_field == '0 || tone_field > TONE_FIELD_W'(MAX_TONES);
 
@@ -349,8 +350,8 @@ module cwk_pcd_regs
   logic [31:0] merged_line_enable;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign merged_ctrl        = merge(value_ctrl);
-  assign merged_line_enable = merge(value_line_enable) & LINE_MASK;
+  assign merged_ctrl        = merge(value_ctrl, pwdata, strobe_mask);
+  assign merged_line_enable = merge(value_line_enable, pwdata, strobe_mask) & LINE_MASK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -73,11 +73,15 @@ module cwk_pcd_coef_store_chk
   // ==========================================================================
   // Derived state
   // ==========================================================================
-  function automatic logic in_flight(input logic [TONE_W-1:0] tone);
+  // Functions take every signal they read as an argument, so that a
+  // property samples them all in the same region.
+  function automatic logic in_flight(input logic [TONE_SLOTS-1:0] valid,
+                                     input logic [TONE_SLOTS-1:0][TONE_W-1:0] tones,
+                                     input logic [TONE_W-1:0] tone);
     logic hit;
     hit = 1'b0;
     for (int slot = 0; slot < TONE_SLOTS; slot++) begin
-      hit |= flight_valid[slot] && flight_tone[slot] == tone;
+      hit |= valid[slot] && tones[slot] == tone;
     end
     return hit;
   endfunction
@@ -102,10 +106,10 @@ module cwk_pcd_coef_store_chk
   assign ff_write_tone = TONE_W'(int'(ff_ram_wr_addr) / FF_STRIDE);
   assign fb_write_used = int'(fb_ram_wr_addr) % FB_STRIDE < FB_WORDS;
   assign fb_write_open = !in_flight(
-    fb_write_tone
+    flight_valid, flight_tone, fb_write_tone
   ) && !(ing_all_start_valid && ing_all_start.tone == fb_write_tone);
   assign ff_write_open = !in_flight(
-    ff_write_tone
+    flight_valid, flight_tone, ff_write_tone
   ) && !(ing_all_start_valid && ing_all_start.tone == ff_write_tone);
 
   // Packets taken and commits ended before this cycle
@@ -251,12 +255,12 @@ module cwk_pcd_coef_store_chk
   else $error("commit out of arrival order");
 
   a_commit_not_in_flight :
-  assert property (commit_start |-> !in_flight(commit_tone)
+  assert property (commit_start |-> !in_flight(flight_valid, flight_tone, commit_tone)
                                     && !(ing_all_start_valid && ing_all_start.tone == commit_tone))
   else $error("commit started for a tone in flight or being admitted");
 
   a_commit_first_free :
-  assert property (order_count_q > 0 && commit_age_q >= COMMIT_CYCLES && !in_flight(order_q[0])
+  assert property (order_count_q > 0 && commit_age_q >= COMMIT_CYCLES && !in_flight(flight_valid, flight_tone, order_q[0])
                    && !(ing_all_start_valid && ing_all_start.tone == order_q[0])
                    |-> commit_start)
   else $error("oldest packet not committed in the first cycle it may");
@@ -341,12 +345,20 @@ module cwk_pcd_coef_store_chk
   else $error("feedforward read not issued in its cycle");
 
   a_fb_valid :
-  assert property (store_fb_rd_valid == $past(fb_store_rd_en, RAM_RD_LAT))
-  else $error("feedback read data not valid exactly RAM_RD_LAT after the request");
+  assert property (fb_store_rd_en |-> ##(RAM_RD_LAT) store_fb_rd_valid)
+  else $error("feedback read data not valid RAM_RD_LAT after the request");
+
+  a_fb_valid_only :
+  assert property (store_fb_rd_valid |-> $past(fb_store_rd_en, RAM_RD_LAT))
+  else $error("feedback read data valid without a request RAM_RD_LAT before");
 
   a_ff_valid :
-  assert property (store_ff_rd_valid == $past(ff_store_rd_en, RAM_RD_LAT))
-  else $error("feedforward read data not valid exactly RAM_RD_LAT after the request");
+  assert property (ff_store_rd_en |-> ##(RAM_RD_LAT) store_ff_rd_valid)
+  else $error("feedforward read data not valid RAM_RD_LAT after the request");
+
+  a_ff_valid_only :
+  assert property (store_ff_rd_valid |-> $past(ff_store_rd_en, RAM_RD_LAT))
+  else $error("feedforward read data valid without a request RAM_RD_LAT before");
 
   a_host_fb_free :
   assert property (host_fb_issue |-> !fb_store_rd_en && !host_ff_issue)
@@ -377,7 +389,7 @@ module cwk_pcd_coef_store_chk
                   && pending_hit(store_ing_pending, ing_all_start.tone));
 
   c_commit_waits :
-  cover property (store_reg_commit_pending && !commit_start && in_flight(order_q[0]));
+  cover property (store_reg_commit_pending && !commit_start && in_flight(flight_valid, flight_tone, order_q[0]));
 
   c_both_held :
   cover property (store_reg_stage_count == 2'd2);
