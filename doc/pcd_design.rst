@@ -170,12 +170,61 @@ accepted.
 
 The store serves the datapath reads in the cycle they are issued, through one
 address register, and fills the remaining read cycles with posted host reads.
-It keeps the in-flight set by slot: set by ``ing_all_start_valid``, cleared by
-``ff_store_flight_end`` and by ``ing_all_abort_valid``. ``store_ing_pending``
-lists the tones of the checked packets that wait for or are in their commit,
-registered, and a commit of tone t never starts in a cycle in which tone t is
-in flight or ``ing_all_start_valid`` names tone t. ``store_all_fill_busy`` is
-high from the release of reset until the identity fill ends.
+The read data goes to the datapath straight from the RAM, with
+``store_*_rd_valid`` ``RAM_RD_LAT`` cycles after the request. A host read is
+captured from the RAM in the same way and returned with ``store_reg_host_done``
+one cycle later.
+
+The store is divided into four modules, which are listed in the table below.
+
+.. table:: Coefficient store modules
+
+   ===========================  ====================================================
+   Module                       Function
+   ===========================  ====================================================
+   cwk_pcd_coef_store           Identity fill, host reads, RAM port registers
+   cwk_pcd_coef_store_intake    Stream slave, packet checks, staging RAM writes
+   cwk_pcd_coef_store_flight    In-flight set by slot
+   cwk_pcd_coef_store_commit    Staging RAMs, buffer states, commit lock, commits
+   ===========================  ====================================================
+
+The intake counts the beats of a packet and writes each beat, one cycle later,
+to the staging RAM of its buffer: the header and B beats to the header RAM of
+2 x WB words, the P beats to the P RAM of 2 x WP words. The header is checked
+from a register in the cycles after beat 0, so the verdict is ready at the last
+beat. A packet is taken or dropped at the beat that ends it, and a beat after
+a missing TLAST is taken and discarded without a buffer. ``s_coef_tready`` is
+decoded from registers only: it is low during the fill and while the buffer
+that would take the next packet still holds one.
+
+The two buffers are filled and committed in turn, so the commit order is the
+arrival order. A buffer is held from the cycle after its packet is taken, and
+``store_ing_pending`` is the held flag and the tone of each buffer. The in-flight
+set keeps a valid flag and a tone per slot, set by ``ing_all_start_valid`` and
+cleared by ``ff_store_flight_end`` and by ``ing_all_abort_valid``. The oldest
+held packet commits in the first cycle in which its tone is neither in the set
+nor named by ``ing_all_start_valid``, and no earlier commit still reads the
+staging RAMs. The ingress decided its start one cycle earlier against a
+pending set that may not have listed the packet yet, which is why the start
+record of the same cycle is compared.
+
+.. table:: Commit decided in cycle s, with C = max(WB, WP)
+
+   ===================  ========================================================
+   Cycle                Step
+   ===================  ========================================================
+   s                    Commit decided, buffer marked committing
+   s+1 to s+C           Staging RAMs read in parallel, one word each a cycle
+   s+3 to s+C+2         Words at the RAM write ports, header and B words on the
+                        feedback RAM, P words on the feedforward RAM
+   s+C+2                Last cycle the packet is pending, ``store_reg_commit``
+   ===================  ========================================================
+
+A later commit may be decided in cycle s+C, so commits of the two buffers
+follow each other without a gap at the write ports. ``store_all_fill_busy`` is
+high in reset and from its release until the identity fill ends. The fill
+writes tone by tone, in C cycles a tone, and its last words reach the ports one
+cycle after ``store_all_fill_busy`` falls, before any tone can be admitted.
 
 3.6 Registers
 -------------
@@ -183,3 +232,13 @@ high from the release of reset until the identity fill ends.
 The registers drive ``reg_ing_cfg``, which the ingress samples at each
 symbol's first beat, and post host reads to the store. Counters and events
 take their pulses from the units listed in the top level.
+
+The APB response is decoded from the setup phase and registered, so PREADY is
+a flop, held low in reset, and no path runs from the APB inputs to its
+outputs. A HOST_CMD refused because a read is busy is decided in the access
+phase, because the read may end in between. The counters register their
+increments once and a clear drops the increment in that register, so a clear
+wins over every increment of its own and the previous cycle. The register
+unit is split into ``cwk_pcd_regs`` (decode, configuration, events and
+interrupt), ``cwk_pcd_regs_counters`` and ``cwk_pcd_regs_host`` (the host read
+window).
