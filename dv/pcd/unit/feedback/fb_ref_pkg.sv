@@ -103,6 +103,8 @@ package fb_ref_pkg;
                                  input int u_im[MAX_LINES], input int code[MAX_LINES],
                                  input logic [MAX_LINES-1:0] effective, input bit linear,
                                  output vset_t v, inout ref_stats_t stats);
+    /*verilator no_inline_task*/
+    int     rows;
     int     line;
     int     other;
     int     scale_b;
@@ -115,12 +117,13 @@ package fb_ref_pkg;
     longint w_re;
     longint w_im;
     scale_b = header_scale_b(words[0]);
+    rows    = NUM_LINES;
     for (int i = 0; i < MAX_LINES; i++) begin
       v.re[i] = 0;
       v.im[i] = 0;
     end
 
-    for (int k = 0; k < NUM_LINES; k++) begin
+    for (int k = 0; k < rows; k++) begin
       line = order_line(words[0], k);
       if (!effective[line]) begin
         v.re[line] = 4 * longint'(u_re[line]);

@@ -5,6 +5,7 @@
 #   make -f dv/pcd/unit/feedback/feedback.mk fb-test      every build and test
 #   make -f dv/pcd/unit/feedback/feedback.mk fb-sim-test  subset, event simulator
 #   make -f dv/pcd/unit/feedback/feedback.mk fb-lint      testbench lint
+#   make -f dv/pcd/unit/feedback/feedback.mk chan-selftest channel library alone
 
 SHELL := /bin/bash
 
@@ -36,7 +37,7 @@ FB_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
 
 fb_defines = +define+CWK_PCD_NUM_LINES=$(FB_LINES_$(1)) +define+CWK_PCD_MAX_TONES=$(FB_TONES_$(1))
 
-.PHONY: fb-test fb-sim-test fb-lint $(FB_BUILDS:%=fb-build-%)
+.PHONY: fb-test fb-sim-test fb-lint chan-selftest $(FB_BUILDS:%=fb-build-%)
 
 # ----------------------------------------------------------------------------
 # Verilator: every test on every build
@@ -99,3 +100,14 @@ fb-lint:
 	  verilator --lint-only -Wall --timing --timescale 1ns/1ps $(FB_DIR)/lint.vlt --top-module tb \
 	    +define+CWK_PCD_NUM_LINES=$$(echo $$build | tr -dc 0-9) $(FB_RTL) $(FB_TB) || exit 1; \
 	done
+
+# ----------------------------------------------------------------------------
+# Channel library of the reference model, alone
+# ----------------------------------------------------------------------------
+CHAN_DIR := dv/pcd/model
+
+chan-selftest:
+	@mkdir -p $(FB_BUILD)/chan
+	@$(CC) -O2 -std=c99 -Wall -Wextra -Werror -I$(CHAN_DIR) $(CHAN_DIR)/chan_selftest.c -lm \
+	  -o $(FB_BUILD)/chan/chan_selftest
+	@$(FB_BUILD)/chan/chan_selftest
