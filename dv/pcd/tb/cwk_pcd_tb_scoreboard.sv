@@ -195,6 +195,13 @@ module cwk_pcd_tb_scoreboard
       beats_in = beats_in + 1;
       take_offset(entry);
       flags = pcd_model_data_beat(s_tdata, s_tuser, int'(s_tlast));
+      if ((flags & MODEL_BEAT_MALFORMED) != 0) begin
+        tuser_in_t user;
+        user = s_tuser;
+        $display("[%0t] ingress beat %0d (symbol %0d tone %0d group %0d%s) makes its symbol malformed",
+                 $time, beats_in - 1, user.base.symbol, user.base.tone, user.base.group,
+                 s_tlast ? " TLAST" : "");
+      end
       if ((flags & MODEL_BEAT_ABORT) != 0) begin
         tones_aborted = tones_aborted + 1;
         end_last_flight();

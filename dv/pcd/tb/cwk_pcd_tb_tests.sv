@@ -232,9 +232,14 @@ module cwk_pcd_tb_tests;
                              input code_kind_e codes = CODES_RANDOM,
                              input frame_kind_e frame = FRAME_OK,
                              input int unsigned error_beat = 0);
-    in_beat_t beats[$];
-    build_symbol(rng, take_symbol(), sync, tone_count, valid, kind, codes, frame, error_beat,
-                 beats);
+    in_beat_t    beats[$];
+    int unsigned symbol;
+    symbol = take_symbol();
+    if (frame != FRAME_OK) begin
+      $display("[%0t] symbol %0d of %0d tones: %s at beat %0d", $time, symbol, tone_count,
+               frame.name(), error_beat);
+    end
+    build_symbol(rng, symbol, sync, tone_count, valid, kind, codes, frame, error_beat, beats);
     foreach (beats[i]) tb.u_src.push(beats[i]);
   endtask
 
