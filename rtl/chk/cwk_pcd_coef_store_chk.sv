@@ -309,6 +309,11 @@ module cwk_pcd_coef_store_chk
   assert property (!(ing_all_start_valid && ing_all_abort_valid))
   else $error("start and abort in one cycle");
 
+  a_end_abort_apart :
+  assert property (!(ff_store_flight_end && ing_all_abort_valid
+                     && ff_store_flight_slot == ing_all_abort.slot))
+  else $error("flight end and abort of one slot in one cycle");
+
   a_end_known :
   assert property (ff_store_flight_end |-> flight_valid[ff_store_flight_slot])
   else $error("flight end of a slot not in flight");
