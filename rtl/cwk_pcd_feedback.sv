@@ -428,25 +428,51 @@ module cwk_pcd_feedback
   logic signed [      ACC_W-1:0] sum_re;
   logic signed [      ACC_W-1:0] sum_im;
   logic        [FB_CONTEXTS-1:0] mac_ctx_busy;
+  logic                          row_lookup_valid;
+  logic        [      CTX_W-1:0] row_lookup_ctx;
+  logic        [     LINE_W-1:0] row_lookup_line;
 
   cwk_pcd_feedback_mac u_mac (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .issue_valid  (issue_valid),
-      .issue_ctx    (issue_ctx),
-      .issue_first  (issue_first),
-      .issue_last   (issue_last),
-      .issue_line   (issue_line),
-      .issue_coef   (issue_coef),
-      .issue_v      (issue_v),
-      .issue_lane_en(issue_lane_en),
-      .sum_valid_q  (sum_valid),
-      .sum_ctx_q    (sum_ctx),
-      .sum_line_q   (sum_line),
-      .sum_re_q     (sum_re),
-      .sum_im_q     (sum_im),
-      .mac_ctx_busy (mac_ctx_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_valid     (issue_valid),
+      .issue_ctx       (issue_ctx),
+      .issue_first     (issue_first),
+      .issue_last      (issue_last),
+      .issue_line      (issue_line),
+      .issue_coef      (issue_coef),
+      .issue_v         (issue_v),
+      .issue_lane_en   (issue_lane_en),
+      .sum_valid_q     (sum_valid),
+      .sum_ctx_q       (sum_ctx),
+      .sum_line_q      (sum_line),
+      .sum_re_q        (sum_re),
+      .sum_im_q        (sum_im),
+      .row_lookup_valid(row_lookup_valid),
+      .row_lookup_ctx  (row_lookup_ctx),
+      .row_lookup_line (row_lookup_line),
+      .mac_ctx_busy    (mac_ctx_busy)
   );
+
+  // The row stage finds its u, code and tone flags in registers loaded one
+  // cycle ahead, which keeps the context multiplexers off its adder.
+  sample_t               row_u_q;
+  logic    [ CODE_W-1:0] row_code_q;
+  logic                  row_effective_q;
+  logic                  row_linear_q;
+  logic    [SCALE_W-1:0] row_scale_b_q;
+  logic    [ SLOT_W-1:0] row_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (row_lookup_valid) begin
+      row_u_q         <= ctx_u_q[row_lookup_ctx][buf_line(row_lookup_line)];
+      row_code_q      <= ctx_code_q[row_lookup_ctx][buf_line(row_lookup_line)];
+      row_effective_q <= ctx_tone_q[row_lookup_ctx].effective[row_lookup_line];
+      row_linear_q    <= ctx_tone_q[row_lookup_ctx].linear;
+      row_scale_b_q   <= ctx_tone_q[row_lookup_ctx].scale_b;
+      row_slot_q      <= ctx_q[row_lookup_ctx].slot;
+    end
+  end
 
   cwk_pcd_feedback_row u_row (
       .clk          (clk),
@@ -456,12 +482,12 @@ module cwk_pcd_feedback
       .sum_line     (sum_line),
       .sum_re       (sum_re),
       .sum_im       (sum_im),
-      .row_u        (ctx_u_q[sum_ctx][buf_line(sum_line)]),
-      .row_code     (ctx_code_q[sum_ctx][buf_line(sum_line)]),
-      .row_effective(ctx_tone_q[sum_ctx].effective[sum_line]),
-      .row_linear   (ctx_tone_q[sum_ctx].linear),
-      .row_scale_b  (ctx_tone_q[sum_ctx].scale_b),
-      .row_slot     (ctx_q[sum_ctx].slot),
+      .row_u        (row_u_q),
+      .row_code     (row_code_q),
+      .row_effective(row_effective_q),
+      .row_linear   (row_linear_q),
+      .row_scale_b  (row_scale_b_q),
+      .row_slot     (row_slot_q),
       .v_valid      (row_v_valid),
       .v_ctx        (row_v_ctx),
       .v_slot       (row_v_slot),

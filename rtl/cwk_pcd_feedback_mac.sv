@@ -21,12 +21,18 @@ module cwk_pcd_feedback_mac
     input logic       [NUM_LANES-1:0] issue_lane_en,
 
     // finished row sum
-    output logic                          sum_valid_q,
-    output logic        [      CTX_W-1:0] sum_ctx_q,
-    output logic        [     LINE_W-1:0] sum_line_q,
-    output logic signed [      ACC_W-1:0] sum_re_q,
-    output logic signed [      ACC_W-1:0] sum_im_q,
-    output logic        [FB_CONTEXTS-1:0] mac_ctx_busy
+    output logic                     sum_valid_q,
+    output logic        [ CTX_W-1:0] sum_ctx_q,
+    output logic        [LINE_W-1:0] sum_line_q,
+    output logic signed [ ACC_W-1:0] sum_re_q,
+    output logic signed [ ACC_W-1:0] sum_im_q,
+
+    // row whose sum forms in this cycle, for the lookups of the row stage
+    output logic              row_lookup_valid,
+    output logic [ CTX_W-1:0] row_lookup_ctx,
+    output logic [LINE_W-1:0] row_lookup_line,
+
+    output logic [FB_CONTEXTS-1:0] mac_ctx_busy
 );
 
   // ==========================================================================
@@ -191,6 +197,10 @@ module cwk_pcd_feedback_mac
       end
     end
   end
+
+  assign row_lookup_valid = valid_s5 && tag_s5.last;
+  assign row_lookup_ctx   = tag_s5.ctx;
+  assign row_lookup_line  = tag_s5.line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
