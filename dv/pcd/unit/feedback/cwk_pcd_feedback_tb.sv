@@ -74,26 +74,26 @@ module tb;
   // ==========================================================================
   // Device
   // ==========================================================================
-  logic                 clk;
-  logic                 rst_n;
-  logic                 ing_all_start_valid;
-  tone_start_t          ing_all_start;
-  logic                 ing_fb_beat_valid;
-  tone_beat_t           ing_fb_beat;
-  logic                 ing_all_abort_valid;
-  tone_abort_t          ing_all_abort;
-  logic                 fb_store_rd_en;
-  logic [FB_ADDR_W-1:0] fb_store_rd_addr;
-  logic                 store_fb_rd_valid;
-  logic [   DATA_W-1:0] store_fb_rd_data;
-  logic                 fb_ing_ctx_release;
-  logic                 fb_ff_done_valid;
-  tone_done_t           fb_ff_done;
-  logic                 ff_fb_v_rd_en;
-  logic [   SLOT_W-1:0] ff_fb_v_rd_slot;
-  logic [   BEAT_W-1:0] ff_fb_v_rd_beat;
-  vbeat_t               fb_ff_v_rd_data;
-  logic                 fb_reg_busy;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        ing_all_start_valid;
+  tone_start_t                 ing_all_start;
+  logic                        ing_fb_beat_valid;
+  tone_beat_t                  ing_fb_beat;
+  logic                        ing_all_abort_valid;
+  tone_abort_t                 ing_all_abort;
+  logic                        fb_store_rd_en;
+  logic        [FB_ADDR_W-1:0] fb_store_rd_addr;
+  logic                        store_fb_rd_valid;
+  logic        [   DATA_W-1:0] store_fb_rd_data;
+  logic                        fb_ing_ctx_release;
+  logic                        fb_ff_done_valid;
+  tone_done_t                  fb_ff_done;
+  logic                        ff_fb_v_rd_en;
+  logic        [   SLOT_W-1:0] ff_fb_v_rd_slot;
+  logic        [   BEAT_W-1:0] ff_fb_v_rd_beat;
+  vbeat_t                      fb_ff_v_rd_data;
+  logic                        fb_reg_busy;
 
   cwk_pcd_feedback u_feedback (
       .clk                (clk),
@@ -125,65 +125,68 @@ module tb;
   // Testbench state
   // ==========================================================================
   typedef struct {
-    int          tone;
-    int          slot;
-    line_set_t   effective;
-    bit          linear;
-    int          u_re      [MAX_LINES];
-    int          u_im      [MAX_LINES];
-    int          code      [MAX_LINES];
-    int          gap       [G];
-    int          abort_after;
-    int          abort_delay;
-    int          ff_delay;
-    set_words_t  words;
-    vset_t       v;
-    longint      start_cycle;
-    longint      last_beat_cycle;
-    longint      done_cycle;
-    bit          done;
-    bit          gaps_in_envelope;
+    int         tone;
+    int         slot;
+    line_set_t  effective;
+    bit         linear;
+    int         u_re[MAX_LINES];
+    int         u_im[MAX_LINES];
+    int         code[MAX_LINES];
+    int         gap[G];
+    int         abort_after;
+    int         abort_delay;
+    int         ff_delay;
+    set_words_t words;
+    vset_t      v;
+    longint     start_cycle;
+    longint     last_beat_cycle;
+    longint     done_cycle;
+    bit         done;
+    bit         gaps_in_envelope;
   } tone_t;
 
-  knobs_t          knobs;
-  tone_t           tones         [int];
-  word_t           ram           [longint];
-  int              done_q        [$];
-  int              ff_q          [$];
-  int              live          [$];
-  bit              slot_busy     [TONE_SLOTS];
-  int              slot_owner    [TONE_SLOTS];
-  logic  [  2:0]   rd_pipe_valid;
-  word_t           rd_pipe_data  [3];
-  int              ff_req_id;
+  knobs_t            knobs;
+  tone_t             tones               [int];
+  word_t             ram                 [longint];
+  int                done_q              [         $];
+  int                ff_q                [         $];
+  int                live                [         $];
+  bit                slot_busy           [TONE_SLOTS];
+  int                slot_owner          [TONE_SLOTS];
+  logic        [2:0] rd_pipe_valid;
+  word_t             rd_pipe_data        [         3];
+  int                ff_req_id;
 
-  string           test_name;
-  int unsigned     seed;
-  longint          cycle;
-  longint          last_progress;
-  int              errors;
-  int              next_id;
-  int              next_slot;
-  int              ctx_taken;
-  int              ctx_released;
-  int              done_seen;
-  int              v_check_id;
-  int              v_check_beat;
-  bit              v_check_valid;
-  bit              tb_quiet;
-  ref_stats_t      stats;
+  string             test_name;
+  int unsigned       seed;
+  longint            cycle;
+  longint            last_progress;
+  int                errors;
+  int                next_id;
+  int                next_slot;
+  int                ctx_taken;
+  int                ctx_released;
+  int                done_seen;
+  int                v_check_id;
+  int                v_check_beat;
+  bit                v_check_valid;
+  bit                tb_quiet;
+  ref_stats_t        stats;
 
   // statistics
-  longint          busy_cycles;
-  longint          reads_total;
-  int              aborted_total;
-  int              v_beats_checked;
-  int              latency_max;
-  int              latency_alone_b2b;
-  int              latency_alone_paced;
-  int              latency_contended;
-  int              budget_checks;
-  int              full_tones;
+  longint            busy_cycles;
+  longint            reads_total;
+  int                aborted_total;
+  int                v_beats_checked;
+  int                latency_max;
+  int                latency_alone_b2b;
+  int                latency_alone_paced;
+  int                latency_contended;
+  int                budget_checks;
+  int                full_tones;
+  int                contexts_max;
+  int                aborts_in_flight;
+  bit                abort_positions     [         G];
 
   // ==========================================================================
   // Helpers
@@ -225,9 +228,11 @@ module tb;
   function automatic int data_part(input int code, input bit real_part);
     int bits;
     case (knobs.data)
-      DATA_ZERO: return 0;
+      DATA_ZERO:   return 0;
       DATA_FULL: begin
-        case (draw(0, 2))
+        case (draw(
+            0, 2
+        ))
           0: return 32767;
           1: return -32768;
           default: return -32767;
@@ -373,10 +378,10 @@ module tb;
     t.gap[0] = 0;
     for (int b = 1; b < G; b++) begin
       case (knobs.gaps)
-        GAP_B2B: t.gap[b] = 1;
+        GAP_B2B:   t.gap[b] = 1;
         GAP_PACED: t.gap[b] = (b == 2) ? 18 : 17;
-        GAP_LATE: t.gap[b] = draw(40, 150);
-        default: t.gap[b] = draw(1, 17);
+        GAP_LATE:  t.gap[b] = draw(40, 150);
+        default:   t.gap[b] = draw(1, 17);
       endcase
     end
     if (knobs.gaps == GAP_LATE) t.gaps_in_envelope = 1'b0;
@@ -403,8 +408,9 @@ module tb;
       rd_pipe_valid <= '0;
     end else begin
       rd_pipe_valid <= {rd_pipe_valid[1:0], fb_store_rd_en === 1'b1};
-      rd_pipe_data[0] <= ram.exists(longint'(fb_store_rd_addr)) ?
-          ram[longint'(fb_store_rd_addr)] : 'x;
+      rd_pipe_data[0] <= ram.exists(
+          longint'(fb_store_rd_addr)
+      ) ? ram[longint'(fb_store_rd_addr)] : 'x;
       for (int n = 1; n < RAM_RD_LAT; n++) begin
         rd_pipe_data[n] <= rd_pipe_data[n-1];
       end
@@ -457,36 +463,69 @@ module tb;
     t  = tones[id];
     done_seen++;
     if (int'(fb_ff_done.slot) != t.slot || int'(fb_ff_done.tone) != t.tone) begin
-      fail($sformatf("done slot %0d tone %0d, expected slot %0d tone %0d", fb_ff_done.slot,
-                     fb_ff_done.tone, t.slot, t.tone));
+      fail($sformatf(
+           "done slot %0d tone %0d, expected slot %0d tone %0d",
+           fb_ff_done.slot,
+           fb_ff_done.tone,
+           t.slot,
+           t.tone
+           ));
     end
     if (t.abort_after != 0) begin
       if (fb_ff_done.aborted !== 1'b1 || int'(fb_ff_done.beats) != t.abort_after) begin
-        fail($sformatf("done of aborted tone %0d: aborted %0b beats %0d, expected 1 and %0d",
-                       t.tone, fb_ff_done.aborted, fb_ff_done.beats, t.abort_after));
+        fail($sformatf(
+             "done of aborted tone %0d: aborted %0b beats %0d, expected 1 and %0d",
+             t.tone,
+             fb_ff_done.aborted,
+             fb_ff_done.beats,
+             t.abort_after
+             ));
       end
       aborted_total++;
       slot_busy[t.slot] = 1'b0;
     end else begin
       if (fb_ff_done.aborted !== 1'b0 || int'(fb_ff_done.beats) != G) begin
-        fail($sformatf("done of tone %0d: aborted %0b beats %0d, expected 0 and %0d", t.tone,
-                       fb_ff_done.aborted, fb_ff_done.beats, G));
+        fail($sformatf(
+             "done of tone %0d: aborted %0b beats %0d, expected 0 and %0d",
+             t.tone,
+             fb_ff_done.aborted,
+             fb_ff_done.beats,
+             G
+             ));
       end
       if (fb_ff_done.effective !== t.effective) begin
-        fail($sformatf("done of tone %0d: effective %h, expected %h", t.tone,
-                       fb_ff_done.effective, t.effective));
+        fail(
+            $sformatf(
+            "done of tone %0d: effective %h, expected %h", t.tone, fb_ff_done.effective, t.effective
+            ));
       end
-      if (int'(fb_ff_done.tag) != header_tag(t.words[0])
-          || int'(fb_ff_done.scale_p) != header_scale_p(t.words[0])) begin
-        fail($sformatf("done of tone %0d: tag %0d scale_p %0d, expected %0d and %0d", t.tone,
-                       fb_ff_done.tag, fb_ff_done.scale_p, header_tag(t.words[0]),
-                       header_scale_p(t.words[0])));
+      if (int'(fb_ff_done.tag) != header_tag(
+              t.words[0]
+          ) || int'(fb_ff_done.scale_p) != header_scale_p(
+              t.words[0]
+          )) begin
+        fail($sformatf(
+             "done of tone %0d: tag %0d scale_p %0d, expected %0d and %0d",
+             t.tone,
+             fb_ff_done.tag,
+             fb_ff_done.scale_p,
+             header_tag(
+                 t.words[0]
+             ),
+             header_scale_p(
+                 t.words[0]
+             )
+             ));
       end
       latency = int'(cycle - t.start_cycle);
       if (t.gaps_in_envelope && latency > latency_max) latency_max = latency;
       if (t.gaps_in_envelope && latency > BLOCK_LATENCY - AFTER_CHAIN) begin
-        fail($sformatf("tone %0d done %0d cycles after its start, beyond %0d", t.tone, latency,
-                       BLOCK_LATENCY - AFTER_CHAIN));
+        fail($sformatf(
+             "tone %0d done %0d cycles after its start, beyond %0d",
+             t.tone,
+             latency,
+             BLOCK_LATENCY - AFTER_CHAIN
+             ));
       end
       ff_q.push_back(id);
       if (t.effective == line_set_t'((1 << NUM_LINES) - 1)) full_tones++;
@@ -547,14 +586,14 @@ module tb;
         fail("context release unknown");
       end
       if (fb_ff_done_valid === 1'b1 || fb_ing_ctx_release === 1'b1) last_progress = cycle;
+      if (ctx_taken - ctx_released > contexts_max) contexts_max = ctx_taken - ctx_released;
     end
     v_check_valid <= ff_fb_v_rd_en;
     v_check_id    <= ff_req_id;
     v_check_beat  <= int'(ff_fb_v_rd_beat);
     cycle         <= cycle + 1;
     if (cycle - last_progress > longint'(WATCHDOG)) begin
-      $display("FAIL %s: watchdog, no done record or release for %0d cycles", test_name,
-               WATCHDOG);
+      $display("FAIL %s: watchdog, no done record or release for %0d cycles", test_name, WATCHDOG);
       $finish;
     end
   end
@@ -564,12 +603,11 @@ module tb;
   // ==========================================================================
   task automatic idle_inputs();
     ing_all_start_valid = 1'b0;
-    ing_fb_beat_valid   = 1'b0;
+    ing_fb_beat_valid = 1'b0;
     ing_all_abort_valid = 1'b0;
-    ing_all_start       = tone_start_t'({$urandom, $urandom});
-    ing_fb_beat         = tone_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom,
-                                         $urandom});
-    ing_all_abort       = tone_abort_t'($urandom);
+    ing_all_start = tone_start_t'({$urandom, $urandom});
+    ing_fb_beat = tone_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    ing_all_abort = tone_abort_t'($urandom);
   endtask
 
   function automatic tone_beat_t beat_of(input int id, input int beat);
@@ -581,7 +619,7 @@ module tb;
       line = NUM_LANES * beat + lane;
       record.data[lane].re = SAMPLE_W'(tones[id].u_re[line]);
       record.data[lane].im = SAMPLE_W'(tones[id].u_im[line]);
-      record.codes[lane]   = CODE_W'(tones[id].code[line]);
+      record.codes[lane] = CODE_W'(tones[id].code[line]);
     end
     return record;
   endfunction
@@ -606,11 +644,11 @@ module tb;
       end
       cycles(4);
     end
-    tones[id].slot             = next_slot;
-    slot_busy[next_slot]       = 1'b1;
-    slot_owner[next_slot]      = id;
-    next_slot                  = (next_slot + 1) % TONE_SLOTS;
-    tones[id].words[0]         = ram[word_addr(tones[id].tone, 0)];
+    tones[id].slot        = next_slot;
+    slot_busy[next_slot]  = 1'b1;
+    slot_owner[next_slot] = id;
+    next_slot             = (next_slot + 1) % TONE_SLOTS;
+    tones[id].words[0]    = ram[word_addr(tones[id].tone, 0)];
     for (int w = 1; w < FB_STRIDE; w++) begin
       tones[id].words[w] = ram[word_addr(tones[id].tone, w)];
     end
@@ -624,10 +662,10 @@ module tb;
     start.linear    = tones[id].linear;
     @(negedge clk);
     idle_inputs();
-    ing_all_start_valid   = 1'b1;
-    ing_all_start         = start;
-    ing_fb_beat_valid     = 1'b1;
-    ing_fb_beat           = beat_of(id, 0);
+    ing_all_start_valid = 1'b1;
+    ing_all_start       = start;
+    ing_fb_beat_valid   = 1'b1;
+    ing_fb_beat         = beat_of(id, 0);
     ctx_taken++;
     tones[id].start_cycle = cycle;
     live.push_back(id);
@@ -654,9 +692,9 @@ module tb;
       ing_all_abort_valid = 1'b1;
       ing_all_abort.slot  = SLOT_W'(tones[id].slot);
       ing_all_abort.beats = BEAT_CNT_W'(tones[id].abort_after);
+      if (rd_pipe_valid != '0) aborts_in_flight++;
+      abort_positions[tones[id].abort_after] = 1'b1;
     end
-    @(negedge clk);
-    idle_inputs();
   endtask
 
   // The feedforward reads the v of every tone in done order, beats in any
@@ -690,9 +728,8 @@ module tb;
         ff_fb_v_rd_en = 1'b0;
         if (chance(30)) @(negedge clk);
       end
+      @(negedge clk);
       ff_fb_v_rd_en = 1'b0;
-      @(negedge clk);
-      @(negedge clk);
       slot_busy[tones[id].slot] = 1'b0;
     end
   endtask
@@ -711,12 +748,13 @@ module tb;
   endproperty
 
   property p_read_latency;
-    @(posedge clk) disable iff (!rst_n)
-    fb_store_rd_en |-> ##RAM_RD_LAT store_fb_rd_valid;
+    @(posedge clk) disable iff (!rst_n) fb_store_rd_en |-> ##RAM_RD_LAT store_fb_rd_valid;
   endproperty
 
   property p_read_known;
-    @(posedge clk) disable iff (!rst_n) fb_store_rd_en |-> !$isunknown(fb_store_rd_addr);
+    @(posedge clk) disable iff (!rst_n) fb_store_rd_en |-> !$isunknown(
+        fb_store_rd_addr
+    );
   endproperty
 
   property p_read_in_set;
@@ -725,16 +763,21 @@ module tb;
   endproperty
 
   property p_done_known;
-    @(posedge clk) disable iff (!rst_n) fb_ff_done_valid |-> !$isunknown(fb_ff_done);
+    @(posedge clk) disable iff (!rst_n) fb_ff_done_valid |-> !$isunknown(
+        fb_ff_done
+    );
   endproperty
 
   property p_v_read_known;
-    @(posedge clk) disable iff (!rst_n) ff_fb_v_rd_en |=> !$isunknown(fb_ff_v_rd_data[0]);
+    @(posedge clk) disable iff (!rst_n) ff_fb_v_rd_en |=> !$isunknown(
+        fb_ff_v_rd_data[0]
+    );
   endproperty
 
   property p_controls_known;
-    @(posedge clk) disable iff (!rst_n)
-    !$isunknown({fb_store_rd_en, fb_ff_done_valid, fb_ing_ctx_release, fb_reg_busy});
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {fb_store_rd_en, fb_ff_done_valid, fb_ing_ctx_release, fb_reg_busy}
+    );
   endproperty
 
   a_start_with_first_beat :
@@ -793,8 +836,11 @@ module tb;
       limit++;
     end
     if (limit >= WATCHDOG) begin
-      fail($sformatf("not drained: %0d tones in the unit, %0d contexts held", live.size(),
-                     ctx_taken - ctx_released));
+      fail($sformatf(
+           "not drained: %0d tones in the unit, %0d contexts held",
+           live.size(),
+           ctx_taken - ctx_released
+           ));
     end
     cycles(8);
   endtask
@@ -804,7 +850,9 @@ module tb;
     for (int n = 0; n < count; n++) begin
       id = next_id++;
       make_tone(id);
-      while (chance(knobs.idle_pct)) begin
+      while (chance(
+          knobs.idle_pct
+      )) begin
         @(negedge clk);
         idle_inputs();
       end
@@ -858,9 +906,10 @@ module tb;
       if (latency > latency_contended) latency_contended = latency;
     end
 
-    $display("chain: alone back to back %0d cycles (budget %0d), alone paced %0d (budget %0d), contended %0d (budget %0d)",
-             latency_alone_b2b, CHAIN_ALONE_B2B, latency_alone_paced, CHAIN_ALONE_PACED,
-             latency_contended, CHAIN_CONTENDED);
+    $display(
+        "chain: alone back to back %0d cycles (budget %0d), alone paced %0d (budget %0d), contended %0d (budget %0d)",
+        latency_alone_b2b, CHAIN_ALONE_B2B, latency_alone_paced, CHAIN_ALONE_PACED,
+        latency_contended, CHAIN_CONTENDED);
     if (latency_alone_b2b > CHAIN_ALONE_B2B) fail("chain of a tone alone beyond its budget");
     if (latency_alone_paced > CHAIN_ALONE_PACED) fail("chain of a paced tone beyond its budget");
     if (latency_contended > CHAIN_CONTENDED) fail("chain of a contended tone beyond its budget");
@@ -874,8 +923,7 @@ module tb;
     ff_fb_v_rd_en = 1'b0;
     repeat (low_cycles) begin
       @(negedge clk);
-      if (fb_store_rd_en !== 1'b0 || fb_ff_done_valid !== 1'b0 || fb_ing_ctx_release !== 1'b0)
-      begin
+      if (fb_store_rd_en !== 1'b0 || fb_ff_done_valid !== 1'b0 || fb_ing_ctx_release !== 1'b0) begin
         fail("output valid during reset");
       end
     end
@@ -926,6 +974,9 @@ module tb;
         knobs.ff_delay_max = 0;
         knobs.tone_pool    = 4;
         run_tones(tone_count / 2);
+        if (contexts_max != FB_CONTEXTS) begin
+          fail($sformatf("stimulus held at most %0d contexts", contexts_max));
+        end
       end
       "paced": begin
         knobs.gaps = GAP_PACED;
@@ -934,7 +985,7 @@ module tb;
         run_tones(tone_count / 2);
       end
       "late": begin
-        knobs.gaps = GAP_LATE;
+        knobs.gaps  = GAP_LATE;
         knobs.order = ORDER_WORST;
         run_tones(tone_count / 4);
       end
@@ -946,8 +997,12 @@ module tb;
         run_tones(tone_count);
         for (int code = 2; code < 16; code++) begin
           if (stats.wrapped_re[code] == 0 || stats.wrapped_im[code] == 0) begin
-            fail($sformatf("stimulus wrapped no part of code %0d (%0d real, %0d imaginary)",
-                           code, stats.wrapped_re[code], stats.wrapped_im[code]));
+            fail($sformatf(
+                 "stimulus wrapped no part of code %0d (%0d real, %0d imaginary)",
+                 code,
+                 stats.wrapped_re[code],
+                 stats.wrapped_im[code]
+                 ));
           end
         end
       end
@@ -1001,7 +1056,7 @@ module tb;
         knobs.coefs = COEF_SMALL;
         for (int scale = 0; scale < 8; scale++) begin
           knobs.scale_b = scale;
-          knobs.coefs = (scale % 2 == 0) ? COEF_RANDOM : COEF_SMALL;
+          knobs.coefs   = (scale % 2 == 0) ? COEF_RANDOM : COEF_SMALL;
           run_tones(tone_count / 8);
         end
       end
@@ -1013,6 +1068,11 @@ module tb;
         knobs.gaps = GAP_B2B;
         knobs.tone_pool = 3;
         run_tones(tone_count);
+        $display("aborts with feedback RAM reads in flight: %0d", aborts_in_flight);
+        for (int beats = 1; beats < G; beats++) begin
+          if (!abort_positions[beats]) fail($sformatf("no abort after %0d beats", beats));
+        end
+        if (G > 1 && aborts_in_flight == 0) fail("no abort with reads in flight");
       end
       "reuse": begin
         knobs.tone_pool = 2;
@@ -1043,14 +1103,14 @@ module tb;
       end
       "random": begin
         for (int phase = 0; phase < 12; phase++) begin
-          knobs.order      = order_mode_e'(draw(0, 3));
-          knobs.gaps       = gap_mode_e'(draw(0, 2));
-          knobs.data       = data_mode_e'(draw(0, 2));
-          knobs.eff        = chance(50) ? EFF_ALL : EFF_RANDOM;
-          knobs.linear_pct = draw(0, 30);
-          knobs.abort_pct  = draw(0, 30);
-          knobs.tone_pool  = chance(30) ? 3 : MAX_TONES;
-          knobs.idle_pct   = draw(0, 30);
+          knobs.order        = order_mode_e'(draw(0, 3));
+          knobs.gaps         = gap_mode_e'(draw(0, 2));
+          knobs.data         = data_mode_e'(draw(0, 2));
+          knobs.eff          = chance(50) ? EFF_ALL : EFF_RANDOM;
+          knobs.linear_pct   = draw(0, 30);
+          knobs.abort_pct    = draw(0, 30);
+          knobs.tone_pool    = chance(30) ? 3 : MAX_TONES;
+          knobs.idle_pct     = draw(0, 30);
           knobs.ff_delay_max = draw(0, 60);
           run_tones(tone_count / 4);
         end
@@ -1073,8 +1133,24 @@ module tb;
       stats.wrapped_re[code] = 0;
       stats.wrapped_im[code] = 0;
     end
-    stats.saturated = 0;
-    stats.rows      = 0;
+    stats.saturated     = 0;
+    stats.rows          = 0;
+    ctx_taken           = 0;
+    ctx_released        = 0;
+    done_seen           = 0;
+    busy_cycles         = 0;
+    reads_total         = 0;
+    aborted_total       = 0;
+    v_beats_checked     = 0;
+    latency_max         = 0;
+    latency_alone_b2b   = 0;
+    latency_alone_paced = 0;
+    latency_contended   = 0;
+    budget_checks       = 0;
+    full_tones          = 0;
+    contexts_max        = 0;
+    aborts_in_flight    = 0;
+    foreach (abort_positions[n]) abort_positions[n] = 1'b0;
     ff_fb_v_rd_en = 1'b0;
     idle_inputs();
     rst_n = 1'b0;
@@ -1088,15 +1164,14 @@ module tb;
     if (done_seen != next_id && test_name != "reset") begin
       fail($sformatf("%0d done records for %0d tones", done_seen, next_id));
     end
-    $display("tones %0d, aborted %0d, v beats checked %0d, rows %0d, reads %0d, busy %0d",
-             next_id, aborted_total, v_beats_checked, stats.rows, reads_total, busy_cycles);
-    $display("largest start-to-done latency within the source envelope: %0d cycles",
-             latency_max);
+    $display("tones %0d, aborted %0d, v beats checked %0d, rows %0d, reads %0d, busy %0d", next_id,
+             aborted_total, v_beats_checked, stats.rows, reads_total, busy_cycles);
+    $display("largest start-to-done latency within the source envelope: %0d cycles", latency_max);
     if (v_beats_checked == 0 && test_name != "reset") fail("no v checked");
 
     // every word of a fully effective tone passes the lanes
-    $display("lane cycles %0d for %0d fully effective tones of %0d words", busy_cycles,
-             full_tones, FB_B_WORDS);
+    $display("lane cycles %0d for %0d fully effective tones of %0d words", busy_cycles, full_tones,
+             FB_B_WORDS);
     if (test_name != "reset" && busy_cycles < longint'(full_tones) * FB_B_WORDS) begin
       fail("fewer lane cycles than words of the fully effective tones");
     end

@@ -7,17 +7,17 @@ package fb_ref_pkg;
   import cwk_pcd_pkg::*;
 
   typedef logic [DATA_W-1:0] word_t;
-  typedef word_t             set_words_t [FB_STRIDE];
+  typedef word_t set_words_t[FB_STRIDE];
 
   typedef struct {
-    longint re [MAX_LINES];
-    longint im [MAX_LINES];
+    longint re[MAX_LINES];
+    longint im[MAX_LINES];
   } vset_t;
 
   // wrap and saturation events seen by the reference, per code
   typedef struct {
-    int wrapped_re [16];
-    int wrapped_im [16];
+    int wrapped_re[16];
+    int wrapped_im[16];
     int saturated;
     int rows;
   } ref_stats_t;

@@ -3,7 +3,7 @@
 # ============================================================================
 # Run from the repository root:
 #   make -f dv/pcd/unit/feedback/feedback.mk fb-test      every build and test
-#   make -f dv/pcd/unit/feedback/feedback.mk fb-sim-test  subset, event simulator
+#   make -f dv/pcd/unit/feedback/feedback.mk fb-sim-test  event simulator, 16 and 2 lines
 #   make -f dv/pcd/unit/feedback/feedback.mk fb-lint      testbench lint
 #   make -f dv/pcd/unit/feedback/feedback.mk chan-selftest channel library alone
 
@@ -14,9 +14,11 @@ include tools/tools.mk
 FB_DIR   ?= dv/pcd/unit/feedback
 FB_BUILD ?= build/pcd-fb-dv
 FB_SEED  ?= 1
+FB_SEEDS ?= 1 2
 FB_TESTS ?= identity reverse random_order worst_order contexts paced late codes linear \
             effective fullscale zero scales abort reuse timing reset random
-FB_SIM_TESTS ?= identity worst_order codes abort timing
+FB_SIM_TESTS ?= $(FB_TESTS)
+FB_SIM_BUILDS ?= l16 l2
 
 FB_RTL ?= rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_round_sat.sv rtl/cwk_fifo_sync.sv \
           rtl/cwk_ram_1r1w.sv $(sort $(wildcard rtl/cwk_pcd_feedback*.sv)) \
@@ -47,21 +49,22 @@ fb-test:
 	@mkdir -p $(FB_BUILD); passed=0; failed=0; \
 	for build in $(FB_BUILDS); do \
 	  if ! $(MAKE) --no-print-directory -f $(FB_DIR)/feedback.mk fb-build-$$build; then \
-	    for test in $(FB_TESTS); do echo "FAILED feedback.$$build.$$test (no build)"; done; \
-	    failed=$$((failed + $(words $(FB_TESTS)))); continue; \
+	    for test in $(FB_TESTS); do for seed in $(FB_SEEDS); do \
+	      echo "FAILED feedback.$$build.$$test.$$seed (no build)"; failed=$$((failed + 1)); \
+	    done; done; continue; \
 	  fi; \
-	  for test in $(FB_TESTS); do \
-	    log=$(FB_BUILD)/$$build.$$test.log; rc=0; \
-	    timeout 600 $(FB_BUILD)/$$build/tb +TEST=$$test +SEED=$(FB_SEED) \
-	      +verilator+seed+$(FB_SEED) +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
-	    grep -h "^chain" $$log | sed "s/^/feedback.$$build.$$test: /"; \
+	  for test in $(FB_TESTS); do for seed in $(FB_SEEDS); do \
+	    name=feedback.$$build.$$test.$$seed; log=$(FB_BUILD)/$$build.$$test.$$seed.log; rc=0; \
+	    timeout 600 $(FB_BUILD)/$$build/tb +TEST=$$test +SEED=$$seed \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	    grep -h "^chain" $$log | sed "s/^/$$name: /"; \
 	    if [ $$rc -eq 0 ] && grep -q "^PASS $$test$$" $$log && ! grep -q "%Error" $$log; then \
-	      echo "passed feedback.$$build.$$test"; passed=$$((passed + 1)); \
+	      echo "passed $$name"; passed=$$((passed + 1)); \
 	    else \
-	      echo "FAILED feedback.$$build.$$test (exit $$rc, $$log)"; \
+	      echo "FAILED $$name (exit $$rc, $$log)"; \
 	      grep -m 3 "ERROR\|%Error\|^FAIL" $$log | sed "s/^/  /"; failed=$$((failed + 1)); \
 	    fi; \
-	  done; \
+	  done; done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
@@ -77,18 +80,19 @@ $(FB_BUILDS:%=fb-build-%): fb-build-%:
 # ----------------------------------------------------------------------------
 fb-sim-test:
 	@mkdir -p $(FB_BUILD); passed=0; failed=0; \
+	$(foreach build,$(FB_SIM_BUILDS), \
 	for test in $(FB_SIM_TESTS); do \
-	  log=$(FB_BUILD)/sim.$$test.log; rc=0; \
-	  timeout 900 $(call SIMULATOR_RUN,$(FB_RTL) $(FB_TB),,$(FB_SEED),+TEST=$$test +SEED=$(FB_SEED)) \
+	  log=$(FB_BUILD)/sim.$(build).$$test.log; rc=0; \
+	  timeout 900 $(call SIMULATOR_RUN,$(call fb_defines,$(build)) $(FB_RTL) $(FB_TB),,$(FB_SEED),+TEST=$$test +SEED=$(FB_SEED)) \
 	    > $$log 2>&1 || rc=$$?; \
-	  grep -h "^chain" $$log | sed "s/^/feedback.sim.$$test: /"; \
+	  grep -h "^chain" $$log | sed "s/^/feedback.sim.$(build).$$test: /"; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$test$$" $$log; then \
-	    echo "passed feedback.sim.$$test"; passed=$$((passed + 1)); \
+	    echo "passed feedback.sim.$(build).$$test"; passed=$$((passed + 1)); \
 	  else \
-	    echo "FAILED feedback.sim.$$test (exit $$rc, $$log)"; \
+	    echo "FAILED feedback.sim.$(build).$$test (exit $$rc, $$log)"; \
 	    grep -m 3 "ERROR\|rror\|^FAIL" $$log | sed "s/^/  /"; failed=$$((failed + 1)); \
 	  fi; \
-	done; \
+	done;) \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # ----------------------------------------------------------------------------
@@ -99,6 +103,8 @@ fb-lint:
 	  echo "lint: feedback testbench, $$build"; \
 	  verilator --lint-only -Wall --timing --timescale 1ns/1ps $(FB_DIR)/lint.vlt --top-module tb \
 	    +define+CWK_PCD_NUM_LINES=$$(echo $$build | tr -dc 0-9) $(FB_RTL) $(FB_TB) || exit 1; \
+	  slang -q --timescale 1ns/1ps --top tb -DCWK_PCD_NUM_LINES=$$(echo $$build | tr -dc 0-9) \
+	    $(FB_RTL) $(FB_TB) || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------
