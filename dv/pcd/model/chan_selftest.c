@@ -142,6 +142,9 @@ static void run_channel(int lines, int tones, int symbols, unsigned seed) {
   long steps = 0;
   double exact_worst = -1e9;
   double snr_min[16];
+  double snr_sum[16];
+  int loading_pairs[16];
+  int loading_good[16];
   double pairs;
   double excess_mean;
   double excess_worst;
@@ -238,18 +241,28 @@ static void run_channel(int lines, int tones, int symbols, unsigned seed) {
   sprintf(what, "packet of %d beats", beats);
   check(beats == c->fb_words + c->ff_words, what);
 
-  for (s = 0; s < 16; s++) snr_min[s] = 1e9;
+  for (s = 0; s < 16; s++) {
+    snr_min[s] = 1e9;
+    snr_sum[s] = 0.0;
+    loading_pairs[s] = 0;
+    loading_good[s] = 0;
+  }
   for (t = 0; t < tones; t++) {
     for (i = 0; i < lines; i++) {
       size_t at = vec_at(t, i);
       double snr = 10.0 * log10(c->signal[at] / (c->residual[at] + 1e-300));
       int b = c->code[at];
       if (snr < snr_min[b]) snr_min[b] = snr;
+      snr_sum[b] += snr;
+      loading_pairs[b]++;
+      if (snr >= 45.0) loading_good[b]++;
     }
   }
-  printf("  lowest residual below the signal by bit loading:\n");
+  printf("  residual below the signal by bit loading (lowest, mean, pairs at 45 dB):\n");
   for (s = 2; s < 16; s++) {
-    if (snr_min[s] < 1e8) printf("    %2d bits %6.1f dB\n", s, snr_min[s]);
+    if (loading_pairs[s] == 0) continue;
+    printf("    %2d bits %6.1f dB %6.1f dB %6.1f %%\n", s, snr_min[s],
+           snr_sum[s] / loading_pairs[s], 100.0 * loading_good[s] / loading_pairs[s]);
   }
 
   pcd_chan_result(c, &pairs, &excess_mean, &excess_worst);
