@@ -129,13 +129,23 @@ module cwk_pcd_coef_store_intake
 
   assign header_bad = tone_bad || order_bad;
 
+  // Feedback RAM base of a tone, tone x FB_STRIDE, as a sum of shifted tones
+  function automatic logic [FB_ADDR_W-1:0] tone_base(input logic [TONE_W-1:0] tone);
+    logic [FB_ADDR_W-1:0] base;
+    base = '0;
+    for (int b = 0; b < FB_WORD_W + 1; b++) begin
+      if (FB_STRIDE[b]) base = base + (FB_ADDR_W'(tone) << b);
+    end
+    return base;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_bad_q <= 1'b0;
       fb_base_q    <= '0;
     end else begin
       header_bad_q <= header_bad;
-      fb_base_q    <= FB_ADDR_W'(header_tone_q[TONE_W-1:0] * FB_STRIDE);
+      fb_base_q    <= tone_base(header_tone_q[TONE_W-1:0]);
     end
   end
 
