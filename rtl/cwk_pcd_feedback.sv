@@ -272,6 +272,8 @@ module cwk_pcd_feedback
 
   // Word j of row k holds B_k,m for m = 4j + lane. Only m < k of an
   // effective line takes part, and the word needs v up to m = 4j + 3 or k - 1.
+  // Every lane of the row of a line that is not effective is cleared, so its
+  // sum is zero and the row stage leaves 4u.
   always_comb begin
     logic [LINE_W-1:0] position;
 
@@ -282,9 +284,10 @@ module cwk_pcd_feedback
     ret_word.need     = ret_word.last ? ROW_CNT_W'(ret_row)
                                       : ROW_CNT_W'({ret_word_index, 2'b00}) + ROW_CNT_W'(NUM_LANES);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      position                 = LINE_W'({ret_word_index, 2'b00}) + LINE_W'(lane);
+      position = LINE_W'({ret_word_index, 2'b00}) + LINE_W'(lane);
       ret_word.lane_line[lane] = ret_order[position];
-      ret_word.lane_en[lane]   = (position < ret_row) && ret_effective[ret_order[position]];
+      ret_word.lane_en[lane]   = (position < ret_row) && ret_effective[ret_order[position]]
+                              && ret_effective[ret_order[ret_row]];
     end
   end
 

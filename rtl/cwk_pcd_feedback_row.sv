@@ -93,18 +93,14 @@ module cwk_pcd_feedback_row
   // ==========================================================================
   // Row stage
   // ==========================================================================
-  logic                    saturate;
-  logic        [ CODE_W:0] half_re;
-  logic        [ CODE_W:0] half_im;
-  logic signed [ACC_W-1:0] row_sum_re;
-  logic signed [ACC_W-1:0] row_sum_im;
+  logic            saturate;
+  logic [CODE_W:0] half_re;
+  logic [CODE_W:0] half_im;
 
-  // A line that is not effective subtracts nothing and passes unwrapped.
-  assign saturate   = row_linear || (row_code < CODE_W'(2)) || !row_effective;
-  assign half_re    = ({1'b0, row_code} + (CODE_W + 1)'(1)) >> 1;
-  assign half_im    = {1'b0, row_code} >> 1;
-  assign row_sum_re = row_effective ? sum_re : '0;
-  assign row_sum_im = row_effective ? sum_im : '0;
+  // A line that is not effective arrives with a zero sum and passes unwrapped.
+  assign saturate = row_linear || (row_code < CODE_W'(2)) || !row_effective;
+  assign half_re  = ({1'b0, row_code} + (CODE_W + 1)'(1)) >> 1;
+  assign half_im  = {1'b0, row_code} >> 1;
 
   logic                     valid_s7;
   logic        [ CTX_W-1:0] ctx_s7;
@@ -132,8 +128,8 @@ module cwk_pcd_feedback_row
       saturate_s7 <= saturate;
       sign_re_s7  <= POS_W'(half_re) + POS_W'(MOD_BASE);
       sign_im_s7  <= POS_W'(half_im) + POS_W'(MOD_BASE);
-      w_re_s7     <= row_residual(row_sum_re, row_scale_b, row_u.re);
-      w_im_s7     <= row_residual(row_sum_im, row_scale_b, row_u.im);
+      w_re_s7     <= row_residual(sum_re, row_scale_b, row_u.re);
+      w_im_s7     <= row_residual(sum_im, row_scale_b, row_u.im);
     end
   end
 
