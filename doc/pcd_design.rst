@@ -113,6 +113,68 @@ stay readable through ``ff_fb_v_rd_*`` (data one cycle after the request) until
 the slot is started again. ``fb_reg_busy`` is high in every cycle the lanes take
 a word.
 
+The feedback is divided into the three modules listed in the table below.
+
+.. table:: Feedback modules
+
+   =======================  ======================================================
+   Module                   Function
+   =======================  ======================================================
+   cwk_pcd_feedback         Contexts, RAM reads, prefetch, lane choice, v buffers
+   cwk_pcd_feedback_mac     Operand registers, four MAC lanes, adder tree, sums
+   cwk_pcd_feedback_row     Rounding, subtraction from 4u, wrap or saturation
+   =======================  ======================================================
+
+Contexts are opened in ring order at a tone start and closed in the same order
+when the tone's done record leaves, so the head of the ring is the oldest tone.
+A younger tone that finishes first keeps its context until the older ones have
+left. The header word is read in the start cycle when no older context takes
+the read port that cycle, and otherwise from the context in a later cycle.
+
+The B words of a context are read in row order into a prefetch FIFO of four
+words. A context asks for a word only while its FIFO level and its words in
+flight stay below four, and the oldest context that asks gets the port. A word
+enters the FIFO with its row, the lines of its four lanes, a lane enable and
+the number of rows that must be final before it may be taken. A lane is
+enabled when its position m is below the row k, its line is effective and the
+line of row k is effective, so the row of a line that is not effective sums to
+zero and leaves 4u.
+
+In every cycle the lanes take the next word of the oldest context whose needed
+rows are final, counting the row in the row stage, and whose row line has
+arrived in a beat. Row 0 has no words, so it passes the lanes as a word with
+every lane cleared, which is not counted in ``fb_reg_busy``. The v of the row in
+the row stage reach the lanes through a bypass in the cycle they are written,
+so the last word of row k+1 can be taken 7 cycles after the last word of row k.
+The pipeline is shown in the table below.
+
+.. table:: Feedback pipeline, from the cycle a word is taken
+
+   =====  ======================================================================
+   Cycle  Stage
+   =====  ======================================================================
+   0      Word and context chosen, v read from the buffer or the bypass
+   1      Real and imaginary partial products of each lane
+   2      Complex products
+   3      Pair sums
+   4      Tree sum
+   5      Row accumulator of the context, u and code of the row looked up
+   6      Convergent rounding by 15 + s_B and subtraction from 4u in one adder
+   7      Wrap or saturation, v written to the slot buffer and bypassed
+   =====  ======================================================================
+
+The done record and ``fb_ing_ctx_release`` leave together from registers, two
+cycles after the cycle in which the last v of the tone is written.
+
+An aborted context stops reading and taking the lanes, drops the RAM data that
+returns for it and empties its FIFO a word a cycle. It leaves, in its turn,
+when none of its reads and lane words is in flight, so nothing of the aborted
+tone reaches a context that is opened again.
+
+The v buffers hold 4G v of each slot in registers, written by slot and line in
+the row stage. A read returns the four v of one beat. Lines at or above L read
+as zero.
+
 3.3 Feedforward
 ---------------
 
