@@ -110,8 +110,9 @@ refused. For every tone it pulses ``fb_ff_done_valid`` once, in admission order,
 when the tone's 16 v are final or when the tone was aborted, and
 ``fb_ing_ctx_release`` once when the tone's context is free. The v of a slot
 stay readable through ``ff_fb_v_rd_*`` (data one cycle after the request) until
-the slot is started again. ``fb_reg_busy`` is high in every cycle the lanes take
-a word.
+the slot is started again. The v of lines at or above L are undefined. For an
+aborted tone only the slot, tone, aborted and beats fields of the done record
+are defined. ``fb_reg_busy`` is high in every cycle the lanes take a word.
 
 The feedback is divided into the three modules listed in the table below.
 
