@@ -278,6 +278,7 @@ int main(void) {
   run_channel(16, 2048, 8, 1);
   run_channel(16, 64, 64, 2);
   run_channel(8, 256, 16, 3);
+  run_channel(4, 128, 16, 5);
   run_channel(2, 64, 32, 4);
   printf("%s: %d failed checks\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
