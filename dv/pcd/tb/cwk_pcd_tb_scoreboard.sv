@@ -183,6 +183,7 @@ module cwk_pcd_tb_scoreboard
   endfunction
 
   function automatic void sample_ingress();
+    symbol_started = 1'b0;
     if (rst_n && s_tvalid && s_tready) begin
       owed_t   entry;
       int      flags;
@@ -202,6 +203,7 @@ module cwk_pcd_tb_scoreboard
                  $time, beats_in - 1, user.base.symbol, user.base.tone, user.base.group,
                  s_tlast ? " TLAST" : "");
       end
+      symbol_started = (flags & MODEL_BEAT_SYMBOL) != 0;
       if ((flags & MODEL_BEAT_ABORT) != 0) begin
         tones_aborted = tones_aborted + 1;
         end_last_flight();
@@ -410,11 +412,17 @@ module cwk_pcd_tb_scoreboard
   // accepted in the same cycle, so the model sees it after the streams.
   longint unsigned apb_writes = 0;
   bit              apb_check_skip = 1'b0;
+  bit              symbol_started = 1'b0;
+  longint unsigned config_meets = 0;
 
   function automatic void sample_apb();
     if (rst_n && psel && penable && pready && pwrite) begin
       int expected;
       apb_writes = apb_writes + 1;
+      if (symbol_started && (paddr == REG_LINE_ENABLE || paddr == REG_CTRL ||
+                             paddr == REG_TONE_COUNT)) begin
+        config_meets = config_meets + 1;
+      end
       expected   = pcd_model_apb_write(int'(paddr), int'(pwdata), int'(pstrb));
       if (!apb_check_skip && pslverr !== (expected == MODEL_SLVERR)) begin
         apb_errors = apb_errors + 1;

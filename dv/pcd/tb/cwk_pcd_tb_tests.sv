@@ -366,6 +366,7 @@ module cwk_pcd_tb_tests;
         "sync_linear":     test_sync_linear();
         "ctrl_linear":     test_ctrl_linear();
         "line_boundary":   test_line_boundary();
+        "config_race":     test_config_race();
         "sync_after_data": test_sync_after_data();
         "malformed":       test_malformed();
         "frame_in_flight": test_frame_in_flight();

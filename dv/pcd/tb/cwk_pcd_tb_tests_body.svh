@@ -514,3 +514,46 @@ task automatic test_reset_traffic();
   wait_traffic();
   check_images(tones);
 endtask
+
+// ----------------------------------------------------------------------------
+// LINE_ENABLE, CTRL and TONE_COUNT written around a symbol's first beat
+// ----------------------------------------------------------------------------
+// On an idle block the first beat is offered from a few cycles before the
+// write's access phase ends to a few after, so the two meet in one cycle in
+// some trials; the model applies such a write from the next symbol.
+task automatic test_config_race();
+  int unsigned tones;
+  tones = min_int(4, MAX_TONES);
+  set_tone_count(tones);
+  load_sets(tones, 8192, 2);
+  set_lines(ALL_LINES);
+  for (int target = 0; target < 3; target++) begin
+    for (int offset = 0; offset < 7; offset++) begin
+      in_beat_t beats[$];
+      wait_traffic();
+      repeat (8) @(posedge tb.clk);
+      build_symbol(rng, take_symbol(), 1'b0, tone_count, ALL_LINES, DATA_POINTS, CODES_RANDOM,
+                   FRAME_OK, 0, beats);
+      fork
+        begin
+          case (target)
+            0: set_lines(line_enable ^ line_set_t'(32'h1 << (offset % NUM_LINES)));
+            1: reg_write(REG_CTRL, 32'(offset % 2));
+            default: reg_write(REG_TONE_COUNT, 32'(tones));
+          endcase
+        end
+        begin
+          repeat (offset) @(posedge tb.clk);
+          foreach (beats[i]) tb.u_src.push(beats[i]);
+        end
+      join
+      wait_traffic();
+      send_symbol();
+    end
+  end
+  wait_traffic();
+  result("config_write_meets_first_beat", $sformatf("%0d", tb.u_scoreboard.config_meets));
+  if (tb.u_scoreboard.config_meets == 0) fail("no write met a symbol's first beat in one cycle");
+  reg_write(REG_CTRL, 32'd0);
+  check_counters();
+endtask
