@@ -105,6 +105,11 @@ module cwk_pcd_tb_scoreboard
   logic        [     511:0] capture_x;
   longint unsigned          captured_tones = 0;
 
+  // A symbol's first beat in this cycle, and configuration writes that met
+  // one in the same cycle
+  bit                       symbol_started = 1'b0;
+  longint unsigned          config_meets = 0;
+
   // Cycle of the last accepted packet beat, for the commit-hold test
   longint unsigned          last_packet_cycle = 0;
   int unsigned              last_packet_tone = 0;
@@ -412,8 +417,6 @@ module cwk_pcd_tb_scoreboard
   // accepted in the same cycle, so the model sees it after the streams.
   longint unsigned apb_writes = 0;
   bit              apb_check_skip = 1'b0;
-  bit              symbol_started = 1'b0;
-  longint unsigned config_meets = 0;
 
   function automatic void sample_apb();
     if (rst_n && psel && penable && pready && pwrite) begin
