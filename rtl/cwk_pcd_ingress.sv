@@ -375,17 +375,19 @@ module cwk_pcd_ingress
   logic                   take_starts;
   logic [ CTX_NEXT_W-1:0] ctx_next_max;
   logic [SLOT_NEXT_W-1:0] slot_next_max;
-  logic [   CREDIT_W-1:0] credit_next_min;
+  logic [   CREDIT_W-1:0] credit_avail;
+  logic [   CREDIT_W-1:0] credit_need;
 
   assign take_starts = (NUM_BEATS == 1) && beat_take;
   assign ctx_next_max    = CTX_NEXT_W'(ctx_used_q) + CTX_NEXT_W'(take_starts)
                            - CTX_NEXT_W'(fb_ing_ctx_release);
   assign slot_next_max   = SLOT_NEXT_W'(slot_used_q) + SLOT_NEXT_W'(take_starts)
                            - SLOT_NEXT_W'(ff_ing_slot_release);
-  assign credit_next_min = credit_q + CREDIT_W'(egr_ing_pop) - CREDIT_W'(beat_take);
+  assign credit_avail = credit_q + CREDIT_W'(egr_ing_pop);
+  assign credit_need = CREDIT_W'(NUM_BEATS) + CREDIT_W'(beat_take);
   assign start_free_d    = (ctx_next_max < CTX_NEXT_W'(FB_CONTEXTS))
                            && (slot_next_max < SLOT_NEXT_W'(TONE_SLOTS))
-                           && (credit_next_min >= CREDIT_W'(NUM_BEATS));
+                           && (credit_avail >= credit_need);
 
   always_comb begin
     ready_d = 1'b0;
@@ -394,7 +396,7 @@ module cwk_pcd_ingress
     end else if (tone_open_d) begin
       ready_d = 1'b1;
     end else if (frame_open_d && frame_error_d) begin
-      ready_d = credit_next_min != '0;
+      ready_d = credit_avail > CREDIT_W'(beat_take);
     end else begin
       ready_d = start_free_d;
     end
