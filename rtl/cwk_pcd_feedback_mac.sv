@@ -39,7 +39,6 @@ module cwk_pcd_feedback_mac
   // Widths
   // ==========================================================================
   localparam int PROD_W = COEF_W + V_W + 1;
-  localparam int PAIR_W = PROD_W + 1;
   localparam int TREE_W = PROD_W + 2;
 
   // word tag carried down the lanes
@@ -123,12 +122,14 @@ module cwk_pcd_feedback_mac
   end
 
   // ==========================================================================
-  // Stage 4: pair sums
+  // Stage 4: tree sum
   // ==========================================================================
+  // The four products meet in a carry-save tree ahead of one carry-propagate
+  // adder, which keeps the tree to one stage of the row chain.
   logic                     valid_s4;
   mac_tag_t                 tag_s4;
-  logic signed [PAIR_W-1:0] pair_re_s4[2];
-  logic signed [PAIR_W-1:0] pair_im_s4[2];
+  logic signed [TREE_W-1:0] tree_re_s4;
+  logic signed [TREE_W-1:0] tree_im_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,39 +142,15 @@ module cwk_pcd_feedback_mac
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       tag_s4 <= tag_s3;
-      for (int pair = 0; pair < 2; pair++) begin
-        pair_re_s4[pair] <= PAIR_W'(prod_re_s3[2*pair]) + PAIR_W'(prod_re_s3[2*pair+1]);
-        pair_im_s4[pair] <= PAIR_W'(prod_im_s3[2*pair]) + PAIR_W'(prod_im_s3[2*pair+1]);
-      end
+      tree_re_s4 <= TREE_W'(prod_re_s3[0]) + TREE_W'(prod_re_s3[1]) + TREE_W'(prod_re_s3[2])
+                  + TREE_W'(prod_re_s3[3]);
+      tree_im_s4 <= TREE_W'(prod_im_s3[0]) + TREE_W'(prod_im_s3[1]) + TREE_W'(prod_im_s3[2])
+                  + TREE_W'(prod_im_s3[3]);
     end
   end
 
   // ==========================================================================
-  // Stage 5: tree sum
-  // ==========================================================================
-  logic                     valid_s5;
-  mac_tag_t                 tag_s5;
-  logic signed [TREE_W-1:0] tree_re_s5;
-  logic signed [TREE_W-1:0] tree_im_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      tag_s5     <= tag_s4;
-      tree_re_s5 <= TREE_W'(pair_re_s4[0]) + TREE_W'(pair_re_s4[1]);
-      tree_im_s5 <= TREE_W'(pair_im_s4[0]) + TREE_W'(pair_im_s4[1]);
-    end
-  end
-
-  // ==========================================================================
-  // Stage 6: row accumulators, one per context
+  // Stage 5: row accumulators, one per context
   // ==========================================================================
   // Words of one context reach this stage in row order, so the first word of
   // a row reloads the context's accumulator and the last one hands the sum on.
@@ -184,36 +161,36 @@ module cwk_pcd_feedback_mac
   logic signed [ACC_W-1:0] acc_re_sum;
   logic signed [ACC_W-1:0] acc_im_sum;
 
-  assign acc_re_base = tag_s5.first ? '0 : acc_re_q[tag_s5.ctx];
-  assign acc_im_base = tag_s5.first ? '0 : acc_im_q[tag_s5.ctx];
-  assign acc_re_sum  = acc_re_base + ACC_W'(tree_re_s5);
-  assign acc_im_sum  = acc_im_base + ACC_W'(tree_im_s5);
+  assign acc_re_base = tag_s4.first ? '0 : acc_re_q[tag_s4.ctx];
+  assign acc_im_base = tag_s4.first ? '0 : acc_im_q[tag_s4.ctx];
+  assign acc_re_sum  = acc_re_base + ACC_W'(tree_re_s4);
+  assign acc_im_sum  = acc_im_base + ACC_W'(tree_im_s4);
 
   always_ff @(posedge clk) begin
     for (int ctx = 0; ctx < FB_CONTEXTS; ctx++) begin
-      if (valid_s5 && (tag_s5.ctx == CTX_W'(ctx))) begin
+      if (valid_s4 && (tag_s4.ctx == CTX_W'(ctx))) begin
         acc_re_q[ctx] <= acc_re_sum;
         acc_im_q[ctx] <= acc_im_sum;
       end
     end
   end
 
-  assign row_lookup_valid = valid_s5 && tag_s5.last;
-  assign row_lookup_ctx   = tag_s5.ctx;
-  assign row_lookup_line  = tag_s5.line;
+  assign row_lookup_valid = valid_s4 && tag_s4.last;
+  assign row_lookup_ctx   = tag_s4.ctx;
+  assign row_lookup_line  = tag_s4.line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= valid_s5 && tag_s5.last;
+      sum_valid_q <= valid_s4 && tag_s4.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s5 && tag_s5.last) begin
-      sum_ctx_q  <= tag_s5.ctx;
-      sum_line_q <= tag_s5.line;
+    if (valid_s4 && tag_s4.last) begin
+      sum_ctx_q  <= tag_s4.ctx;
+      sum_line_q <= tag_s4.line;
       sum_re_q   <= acc_re_sum;
       sum_im_q   <= acc_im_sum;
     end
@@ -228,7 +205,6 @@ module cwk_pcd_feedback_mac
                        || (valid_s2 && (tag_s2.ctx == CTX_W'(ctx)))
                        || (valid_s3 && (tag_s3.ctx == CTX_W'(ctx)))
                        || (valid_s4 && (tag_s4.ctx == CTX_W'(ctx)))
-                       || (valid_s5 && (tag_s5.ctx == CTX_W'(ctx)))
                        || (sum_valid_q && (sum_ctx_q == CTX_W'(ctx)));
     end
   end

@@ -102,45 +102,45 @@ module cwk_pcd_feedback_row
   assign half_re  = ({1'b0, row_code} + (CODE_W + 1)'(1)) >> 1;
   assign half_im  = {1'b0, row_code} >> 1;
 
-  logic                     valid_s7;
-  logic        [ CTX_W-1:0] ctx_s7;
-  logic        [SLOT_W-1:0] slot_s7;
-  logic        [LINE_W-1:0] line_s7;
-  logic                     saturate_s7;
-  logic        [ POS_W-1:0] sign_re_s7;
-  logic        [ POS_W-1:0] sign_im_s7;
-  logic signed [   W_W-1:0] w_re_s7;
-  logic signed [   W_W-1:0] w_im_s7;
+  logic                     valid_s6;
+  logic        [ CTX_W-1:0] ctx_s6;
+  logic        [SLOT_W-1:0] slot_s6;
+  logic        [LINE_W-1:0] line_s6;
+  logic                     saturate_s6;
+  logic        [ POS_W-1:0] sign_re_s6;
+  logic        [ POS_W-1:0] sign_im_s6;
+  logic signed [   W_W-1:0] w_re_s6;
+  logic signed [   W_W-1:0] w_im_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s7 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
-      valid_s7 <= sum_valid;
+      valid_s6 <= sum_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      ctx_s7      <= sum_ctx;
-      slot_s7     <= row_slot;
-      line_s7     <= sum_line;
-      saturate_s7 <= saturate;
-      sign_re_s7  <= POS_W'(half_re) + POS_W'(MOD_BASE);
-      sign_im_s7  <= POS_W'(half_im) + POS_W'(MOD_BASE);
-      w_re_s7     <= row_residual(sum_re, row_scale_b, row_u.re);
-      w_im_s7     <= row_residual(sum_im, row_scale_b, row_u.im);
+      ctx_s6      <= sum_ctx;
+      slot_s6     <= row_slot;
+      line_s6     <= sum_line;
+      saturate_s6 <= saturate;
+      sign_re_s6  <= POS_W'(half_re) + POS_W'(MOD_BASE);
+      sign_im_s6  <= POS_W'(half_im) + POS_W'(MOD_BASE);
+      w_re_s6     <= row_residual(sum_re, row_scale_b, row_u.re);
+      w_im_s6     <= row_residual(sum_im, row_scale_b, row_u.im);
     end
   end
 
   // ==========================================================================
   // Final v, written and forwarded in the same cycle
   // ==========================================================================
-  assign v_valid    = valid_s7;
-  assign v_ctx      = ctx_s7;
-  assign v_slot     = slot_s7;
-  assign v_line     = line_s7;
-  assign v_value.re = row_wrap(w_re_s7, saturate_s7, sign_re_s7);
-  assign v_value.im = row_wrap(w_im_s7, saturate_s7, sign_im_s7);
+  assign v_valid    = valid_s6;
+  assign v_ctx      = ctx_s6;
+  assign v_slot     = slot_s6;
+  assign v_line     = line_s6;
+  assign v_value.re = row_wrap(w_re_s6, saturate_s6, sign_re_s6);
+  assign v_value.im = row_wrap(w_im_s6, saturate_s6, sign_im_s6);
 
 endmodule
