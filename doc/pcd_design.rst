@@ -146,7 +146,7 @@ rows are final, counting the row in the row stage, and whose row line has
 arrived in a beat. Row 0 has no words, so it passes the lanes as a word with
 every lane cleared, which is not counted in ``fb_reg_busy``. The v of the row in
 the row stage reach the lanes through a bypass in the cycle they are written,
-so the last word of row k+1 can be taken 7 cycles after the last word of row k.
+so the last word of row k+1 can be taken 6 cycles after the last word of row k.
 The pipeline is shown in the table below.
 
 .. table:: Feedback pipeline, from the cycle a word is taken
@@ -157,11 +157,10 @@ The pipeline is shown in the table below.
    0      Word and context chosen, v read from the buffer or the bypass
    1      Real and imaginary partial products of each lane
    2      Complex products
-   3      Pair sums
-   4      Tree sum
-   5      Row accumulator of the context, u and code of the row looked up
-   6      Convergent rounding by 15 + s_B and subtraction from 4u in one adder
-   7      Wrap or saturation, v written to the slot buffer and bypassed
+   3      Tree sum of the four products, one carry-propagate adder
+   4      Row accumulator of the context, u and code of the row looked up
+   5      Convergent rounding by 15 + s_B and subtraction from 4u in one adder
+   6      Wrap or saturation, v written to the slot buffer and bypassed
    =====  ======================================================================
 
 The done record and ``fb_ing_ctx_release`` leave together from registers, two
