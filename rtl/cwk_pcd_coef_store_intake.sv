@@ -80,7 +80,8 @@ module cwk_pcd_coef_store_intake
   // Header checks
   // ==========================================================================
   // The header is checked from its register in the cycles after beat 0. The
-  // verdict is read at the last beat, which comes at least four beats later.
+  // verdict is ready three cycles after beat 0 and read at the last beat,
+  // which comes at least four cycles after it.
   logic    [HDR_TONE_W-1:0]             header_tone_q;
   logic    [ MAX_LINES-1:0][LINE_W-1:0] header_order_q;
   logic                                 header_bad_q;
@@ -89,18 +90,29 @@ module cwk_pcd_coef_store_intake
   logic                                 tone_bad;
   logic                                 order_bad;
   logic    [ NUM_LINES-1:0]             lines_seen;
+  logic                                 header_stored_q;
   // only the tone and the order are checked
   /* verilator lint_off UNUSEDSIGNAL */
   header_t                              header_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign header_in = header_t'(s_coef_tdata);
+  // The header is taken from the beat register in the cycle after beat 0,
+  // which keeps the wide enables off the path from the stream valid.
+  assign header_in = header_t'(intake_wr_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_stored_q <= 1'b0;
+    end else begin
+      header_stored_q <= beat_store && beat_q == '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_tone_q  <= '0;
       header_order_q <= '0;
-    end else if (beat_store && beat_q == '0) begin
+    end else if (header_stored_q) begin
       header_tone_q  <= header_in.tone;
       header_order_q <= header_in.order;
     end
@@ -183,11 +195,13 @@ module cwk_pcd_coef_store_intake
     end
   end
 
+  // The address and data registers load in every cycle and are used only
+  // with the write enables, so the stream valid drives no wide enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_hb_wr_addr <= '0;
       intake_p_wr_addr  <= '0;
-    end else if (beat_store) begin
+    end else begin
       intake_hb_wr_addr <= hb_addr;
       intake_p_wr_addr  <= p_addr;
     end
@@ -195,9 +209,7 @@ module cwk_pcd_coef_store_intake
 
   // write data carries no reset
   always_ff @(posedge clk) begin
-    if (beat_store) begin
-      intake_wr_data <= s_coef_tdata;
-    end
+    intake_wr_data <= s_coef_tdata;
   end
 
 endmodule
