@@ -300,6 +300,26 @@ module cwk_pcd_feedback_chk
   else $error("open tones %0d disagree with contexts %0d", open_tones_q, count_q);
 
   // ==========================================================================
+  // Progress
+  // ==========================================================================
+  // The oldest tone has the read port and the lanes first, so once all its
+  // beats are in it leaves within its chain, and an aborted one within the
+  // RAM and lane latencies.
+  localparam int HEAD_BOUND = 8 * NUM_LINES + 32;
+  localparam int ABORT_BOUND = 16;
+
+  a_head_progress :
+  assert property ((count_q != '0) && ctx_valid[head_q] && !ctx_aborted[head_q]
+                   && (ctx_beats[head_q] == BEAT_CNT_W'(NUM_BEATS))
+                   |-> ##[1:HEAD_BOUND] fb_ff_done_valid)
+  else $error("oldest tone not done within %0d cycles of its last beat", HEAD_BOUND);
+
+  a_abort_progress :
+  assert property ((count_q != '0) && ctx_valid[head_q] && ctx_aborted[head_q]
+                   |-> ##[1:ABORT_BOUND] fb_ff_done_valid)
+  else $error("aborted oldest tone not released within %0d cycles", ABORT_BOUND);
+
+  // ==========================================================================
   // v buffer reads
   // ==========================================================================
   logic [FB_CONTEXTS-1:0] rd_slot_live;
