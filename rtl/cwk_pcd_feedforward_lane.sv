@@ -103,19 +103,19 @@ module cwk_pcd_feedforward_lane
   // ==========================================================================
   // Complex multiplier and diagonal term
   // ==========================================================================
-  logic                     prod_valid_q;
-  logic                     sum_valid_q;
-  logic        [BEAT_W-1:0] prod_beat_q;
-  logic                     prod_first_q;
-  logic        [BEAT_W-1:0] sum_beat_q;
-  logic                     sum_first_q;
-  logic signed [PROD_W-1:0] prod_re;
-  logic signed [PROD_W-1:0] prod_im;
-  logic signed [ SUM_W-1:0] diag_re_s1;
-  logic signed [ SUM_W-1:0] diag_im_s1;
-  logic signed [ SUM_W-1:0] diag_re_s2;
-  logic signed [ SUM_W-1:0] diag_im_s2;
-  logic        [       4:0] diag_shift;
+  logic                        prod_valid_q;
+  logic                        sum_valid_q;
+  logic        [   BEAT_W-1:0] prod_beat_q;
+  logic                        prod_first_q;
+  logic        [NUM_BEATS-1:0] sum_write_q;
+  logic        [NUM_BEATS-1:0] sum_base_q;
+  logic signed [   PROD_W-1:0] prod_re;
+  logic signed [   PROD_W-1:0] prod_im;
+  logic signed [    SUM_W-1:0] diag_re_s1;
+  logic signed [    SUM_W-1:0] diag_im_s1;
+  logic signed [    SUM_W-1:0] diag_re_s2;
+  logic signed [    SUM_W-1:0] diag_im_s2;
+  logic        [          4:0] diag_shift;
 
   cwk_cmul #(
       .A_W(COEF_W),
@@ -152,10 +152,12 @@ module cwk_pcd_feedforward_lane
       diag_im_s1   <= SUM_W'(diag_im_q) <<< diag_shift;
     end
     if (prod_valid_q) begin
-      sum_beat_q  <= prod_beat_q;
-      sum_first_q <= prod_first_q;
-      diag_re_s2  <= diag_re_s1;
-      diag_im_s2  <= diag_im_s1;
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        sum_write_q[beat] <= beat_slot(prod_beat_q) == beat;
+        sum_base_q[beat]  <= (beat_slot(prod_beat_q) == beat) && !prod_first_q;
+      end
+      diag_re_s2 <= diag_re_s1;
+      diag_im_s2 <= diag_im_s1;
     end
   end
 
@@ -176,14 +178,23 @@ module cwk_pcd_feedforward_lane
   logic signed [SUM_W-1:0] acc_re_sum;
   logic signed [SUM_W-1:0] acc_im_sum;
 
-  assign acc_re_base = sum_first_q ? '0 : acc_re_q[beat_slot(sum_beat_q)];
-  assign acc_im_base = sum_first_q ? '0 : acc_im_q[beat_slot(sum_beat_q)];
-  assign acc_re_sum  = acc_re_base + SUM_W'(prod_re) + diag_re_s2;
-  assign acc_im_sum  = acc_im_base + SUM_W'(prod_im) + diag_im_s2;
+  // The accumulator of the pair is named one-hot a stage ahead, so the base
+  // is an AND-OR of flops. A first pair selects none and starts from zero.
+  always_comb begin
+    acc_re_base = '0;
+    acc_im_base = '0;
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      acc_re_base |= sum_base_q[beat] ? acc_re_q[beat] : '0;
+      acc_im_base |= sum_base_q[beat] ? acc_im_q[beat] : '0;
+    end
+  end
+
+  assign acc_re_sum = acc_re_base + SUM_W'(prod_re) + diag_re_s2;
+  assign acc_im_sum = acc_im_base + SUM_W'(prod_im) + diag_im_s2;
 
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < NUM_BEATS; beat++) begin
-      if (sum_valid_q && (beat_slot(sum_beat_q) == beat)) begin
+      if (sum_valid_q && sum_write_q[beat]) begin
         acc_re_q[beat] <= acc_re_sum;
         acc_im_q[beat] <= acc_im_sum;
       end
