@@ -72,7 +72,7 @@ module cwk_pcd_feedback
     logic [TONE_W-1:0]                tone;
     line_set_t                        effective;
     logic                             linear;
-    logic [FB_ADDR_W-1:0]             base;
+    logic [FB_ADDR_W-1:0]             rd_addr;
     logic [MAX_LINES-1:0][LINE_W-1:0] order;
     logic [TAG_W-1:0]                 tag;
     logic [SCALE_W-1:0]               scale_b;
@@ -218,15 +218,15 @@ module cwk_pcd_feedback
   end
 
   // A starting tone reads its header at once when no older context takes
-  // the port, which saves a cycle of its chain.
+  // the port, which saves a cycle of its chain. Every context keeps the
+  // address of its next read in a register, so no adder follows the choice.
   logic                 rd_start;
   logic [FB_ADDR_W-1:0] start_base;
 
   assign start_base = FB_ADDR_W'(ing_all_start.tone) * FB_ADDR_W'(FB_STRIDE);
   assign rd_start = ing_all_start_valid && !rd_issue;
   assign fb_store_rd_en = rd_issue || rd_start;
-  assign fb_store_rd_addr = rd_issue ? ctx_tone_q[rd_ctx].base + FB_ADDR_W'(ctx_q[rd_ctx].rd_word)
-                                     : start_base;
+  assign fb_store_rd_addr = rd_issue ? ctx_tone_q[rd_ctx].rd_addr : start_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,13 +639,20 @@ module cwk_pcd_feedback
   // ==========================================================================
   // Tone parameters and points
   // ==========================================================================
+  // The stride is a multiple of eight, so the word after the header sets
+  // bit 0 of the tone's base.
   always_ff @(posedge clk) begin
     for (int ctx = 0; ctx < FB_CONTEXTS; ctx++) begin
+      if (ing_all_start_valid && (tail == CTX_W'(ctx))) begin
+        ctx_tone_q[ctx].rd_addr <= start_base | FB_ADDR_W'(rd_start);
+      end else if (rd_issue && (rd_ctx == CTX_W'(ctx))) begin
+        ctx_tone_q[ctx].rd_addr <= ctx_tone_q[ctx].rd_addr + FB_ADDR_W'(1);
+      end
+
       if (ing_all_start_valid && (tail == CTX_W'(ctx))) begin
         ctx_tone_q[ctx].tone      <= ing_all_start.tone;
         ctx_tone_q[ctx].effective <= ing_all_start.effective;
         ctx_tone_q[ctx].linear    <= ing_all_start.linear;
-        ctx_tone_q[ctx].base      <= start_base;
         ctx_tone_q[ctx].tag       <= '0;
         ctx_tone_q[ctx].scale_b   <= '0;
         ctx_tone_q[ctx].scale_p   <= '0;
