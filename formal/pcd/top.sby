@@ -3,10 +3,10 @@
 # that the coefficient store proofs assume of the ingress and the
 # feedforward, and set atomicity at the RAM ports, on every trace of 60 cycles
 # from reset: a bounded proof of that depth. The first tone leaves flight in
-# cycle 40 (cover task). Multipliers are cut to free values, which only
-# widens the behaviour covered. A tone of two lines
-# is one beat, so no tone is aborted at this size, and the abort side of the
-# contracts is checked here only as a property that holds without aborts.
+# cycle 38 (cover task). Multipliers are cut to free values, which only
+# widens the behaviour covered. A tone of two lines is one beat, so no tone
+# is aborted at this size, and the abort side of the contracts is checked
+# here only as a property that holds without aborts.
 [tasks]
 contract_bmc bmc
 cover
