@@ -364,6 +364,7 @@ module cwk_pcd_ingress
   // (tone 0 at a symbol start), so the tone's resources are asked for ahead,
   // and its pending commit and the feedforward backlog are checked in the
   // cycle of acceptance. After a framing error a beat needs one entry.
+  //
   // The resources of the next cycle are bounded without this cycle's
   // classification: a beat taken now may use one order entry, and it starts a
   // tone and still leaves none open only in a one-beat build.
