@@ -1,0 +1,401 @@
+..
+   ============================================================================
+   pcd_verification.rst : precoder test plan and results
+   ============================================================================
+
+###########################################
+candlewick-PCD Verification Plan
+###########################################
+
+1 Design
+========
+
+The precoder is verified at its top level against a C reference model, by a
+unit testbench of the feedback unit, and by assertion checkers bound into
+every unit and into the top level. The reference model and the top-level tests
+are written from the interface specification alone, by verifiers who do not
+read the RTL bodies, and every expected value comes from the model. Where the
+design and the specification disagree, the specification decides.
+
+Every simulation runs with assertions on and from a random initial state
+(``+verilator+rand+reset+2``), and every run ends at a cycle limit with a
+failure if it hangs. The commands that run each step are in
+``dv/pcd/pcd.mk``, and tools/ names the tools behind them.
+
+2 Testbench
+===========
+
+2.1 Parts
+---------
+
+The top-level testbench (``dv/pcd/tb``) drives the block through its ports
+only. Its parts are listed below.
+
+.. table:: Top-level testbench parts
+
+   ==================  =================================================================
+   Part                Function
+   ==================  =================================================================
+   Data source         AXI4-Stream master: back to back, full-load pacing of 17.5
+                       cycles a beat, random gaps, and beats 1 to 3 of each tone
+                       accepted 17, 35 and 52 cycles after beat 0. An optional symbol
+                       period (143,750 cycles) holds each symbol's first beat. Inserts
+                       each framing error kind at a chosen beat
+   Coefficient source  Packets of random sets, random orders and scales, and packets
+                       cut short, without TLAST, with a tone beyond MAX_TONES or an
+                       order that is no permutation; optional random gaps
+   Output sink         Ready always, random with a set percentage, or long stalls
+   APB master          Register accesses, an access started in the first cycle after
+                       reset, wait states counted
+   RAM models          Both SRAMs, read data two cycles after the address, old data on a
+                       read of a word written in the same cycle, random contents before
+                       the first fill, backdoor peek
+   Scoreboard          Every output beat bit-exactly against the model (data, sideband,
+                       bypass flag, tag, TLAST), the set of every tone against the RAMs
+                       at its first beat, RAM writes to a tone in flight, register write
+                       responses, latency per tone, output watchdog
+   Invariant checker   Concurrent assertions bound into ``cwk_pcd`` (Section 2.3)
+   Model over DPI-C    Expected outputs, register values, RAM images, and the
+                       channel library for the accuracy run
+   Cycle watchdog      Ends a test at its cycle limit (2,000,000 unless the test list
+                       sets MAX_CYCLES) with a failure
+   ==================  =================================================================
+
+2.2 Reference Model
+-------------------
+
+The model (``dv/pcd/model``) is transaction level and bit-accurate. The
+scoreboard hands it every accepted data beat, packet beat and register write
+in the order the block sees them within a cycle: data beat first, then packet
+beat, then the register write, so that a write in the cycle of a symbol's
+first beat acts from the next symbol and a packet whose last beat meets the
+first beat of its tone commits after that tone.
+
+For each data beat the model applies the framing checks and the bypass of
+Section 7 of the specification, fixes the effective set and the linear flag at
+the symbol's first beat, and takes the tone's set from its image of the RAMs
+at the tone's first beat. When the last beat of a tone arrives it runs the
+feedback and feedforward arithmetic of Sections 4.4 and 4.5 in 64-bit integers
+with exact sums, and forms the output beats with their tag. For each packet it
+applies the checks of Section 5.3 and, for a packet that passes, writes its
+words into the image at once, because a first beat of its tone accepted later
+waits for the commit. It keeps the registers, counters and events of Section
+10. Values that depend on timing the specification leaves open (busy and cycle
+counters, COMMIT_COUNT and STATUS while commits are pending, host status while
+a read is busy) come back with a zero mask and are not checked.
+
+The model's self-test (``make -f dv/pcd/pcd.mk pcd-model-test``) checks the
+rounding, saturation and wrap, the identity sets at 16, 8 and 2 lines, a
+two-line case computed by hand, the RAM layouts against the word 0 example of
+Section 5.2, the framing error at every beat position of a tone, the restart
+of a symbol by a new index, packet drops and the register refusals.
+
+2.3 Invariants
+--------------
+
+The checker ``cwk_pcd_tb_chk`` is bound into the top level in every test and
+watches only its ports. Its assertions are listed below. The scoreboard adds
+its own set and flight checks, also listed.
+
+.. table:: Invariants
+
+   =====================  ===================================================================
+   Invariant              Check
+   =====================  ===================================================================
+   No tone lost or        Every output beat carries the sideband and TLAST of the oldest
+   duplicated             accepted input beat not yet out (a_egress_owed, a_egress_order)
+   Set atomicity by tag   A precoded beat carries the tag that the tone's header word held
+                          in the feedback RAM when its first beat was accepted, a bypassed
+                          beat carries tag 0 (a_set_tag). The scoreboard compares every
+                          word of the tone's set in both RAMs with the model's set at that
+                          moment, and fails any write to the tone's words from then until
+                          its last feedforward read
+   Non-effective line     A precoded beat returns the input of every line that is invalid
+   receives nothing       in TUSER or whose LINE_ENABLE bit fell before the symbol started,
+                          and zero for lines at or above L (a_ineffective_line). That such
+                          a line contributes nothing is checked by the scoreboard, because
+                          the model leaves it out of every sum
+   No dropped packet      After the fill, every RAM write is a word of the oldest accepted
+   moves a coefficient    packet not yet committed on that RAM, at its tone's address, and
+                          a packet leaves the list when all its words are written
+                          (a_fb_commit, a_ff_commit)
+   =====================  ===================================================================
+
+2.4 Builds
+----------
+
+The test list (``dv/pcd/tests/tests.txt``) names each run by test, build,
+simulator and seed. The builds are listed below. The identity fill takes
+MAX_TONES x max(WB, WP) cycles (122,880 at full size), so most tests run at 64
+tones, and the targets at full size.
+
+.. table:: Test builds
+
+   =========  =======  =========  =============================================
+   Build      Lines    Tones      Defines
+   =========  =======  =========  =============================================
+   default    16       2,048      none
+   t64        16       64         CWK_PCD_MAX_TONES=64
+   l8         8        2,048      CWK_PCD_NUM_LINES=8
+   l2t4       2        4          CWK_PCD_NUM_LINES=2, CWK_PCD_MAX_TONES=4
+   =========  =======  =========  =============================================
+
+3 Tests
+=======
+
+The tests are listed below with what each checks beyond the scoreboard and the
+invariant checker, which check every beat and every RAM write in every test.
+
+.. table:: Top-level tests
+
+   ================  ================================================================================
+   Test              Checks
+   ================  ================================================================================
+   smoke             Identity sets on a few tones, counters after the symbols
+   reg_access        Reset value of every word, PSLVERR on every hole and unaligned address,
+                     read-only and write-only registers, strobes, TONE_COUNT refusals, HOST_CMD
+                     refused with a strobe low and past either RAM, host reads of the last words,
+                     W1C with strobes, the interrupt, COUNTER_CLEAR with its byte off and on
+   reg_first_cycle   An APB access in the first cycle after reset, a data beat and a packet beat
+                     offered all through the fill and never withdrawn, both slaves not ready
+                     before MAX_TONES x max(WB, WP) cycles, FILL_DONE, then both beats taken
+   identity          Identity sets with random and linear codes, random inputs, a sync symbol,
+                     the RAM images after the fill
+   random_coef       Random sets at scales 0 to 3, random TUSER masks and LINE_ENABLE
+   modulo_codes      Every code 0 to 15 on every line, random and grid inputs
+   sync_linear       Sync symbols precoded linearly whatever the codes
+   ctrl_linear       CTRL.LINEAR set for two symbols, then cleared
+   line_boundary     A line enabled and another disabled at each of nine symbol boundaries, source
+                     back to back, the write landing from eight beats before to just after the
+                     boundary, and a sync symbol among them
+   config_race       LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
+                     offered from zero to six cycles later, so that the write's access phase ends in
+                     the cycle the beat is accepted in some trials, counted and required
+   sync_after_data   Sync symbols right after data symbols, back to back, bit-exact
+   malformed         Every framing error kind at the first beat, the last beat and a random one,
+                     each followed by a clean symbol, a symbol starting at tone 1, random errors
+                     under random egress backpressure
+   frame_in_flight   A framing error (wrong group, early TLAST, restart with a new index, wrong
+                     tone, mask change) at every beat position of a tone in flight while a packet
+                     for that tone waits for its commit, and the next symbol using the new set
+   packet_flight     A packet for a tone in flight commits after the tone
+   packet_b2b        Two packets for one tone back to back, the later stays
+   packet_faults     Packets cut short, without TLAST, with a bad tone and with a bad order,
+                     between good ones, DROP_COUNT, PACKET_DROP and the interrupt
+   packet_traffic    Packets streaming during traffic, some faulty, random gaps and backpressure
+   commit_hold       Commit length on the RAM ports and the hold of the tone's first beat
+                     offered in the cycle after the packet's last beat
+   commit_race       The tone's first beat offered from four packet beats before the packet's
+                     last beat to two cycles after it, so that the two meet in one cycle
+   tone_count        TONE_COUNT changed between symbols and while a symbol streams
+   backpressure      Long egress stalls while sets commit
+   reset_traffic     Reset in mid-symbol and mid-packet, an access in the first cycle after it, the
+                     fill rewriting every used word, traffic after it
+   full_scale        Full-scale inputs, linear and modulo, SAT_COUNT and OUTPUT_SAT, all-zero inputs
+   host_read         Host reads of both RAMs idle and under traffic, HOST_DONE, a second command
+                     while one is busy
+   latency           Latency back to back, at full-load pacing and at the beat limits (limit 320)
+   full_load         2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
+                     streaming in: lane busy of both groups, refresh length, symbol period
+   accuracy          Sets and points from the channel library, every output to its receivers
+   ================  ================================================================================
+
+The test target counts a run as passed when it prints its pass line and no
+error. A failing run listed in the project's known-issues list is counted as
+failed and reported, but does not fail the target.
+
+4 Targets
+=========
+
+The targets of the specification are measured by the tests below. The test
+target writes every figure to ``build/pcd/results.txt`` as a line with the
+test's id, the figure's name and its value.
+
+.. table:: Targets and the runs that measure them
+
+   ===============================  ===================================  ============================
+   Target                           Limit                                Run
+   ===============================  ===================================  ============================
+   Feedforward lane busy            at most 90 % at full load            full_load, default build
+   Feedback lane busy               at most 90 % at full load            full_load, default build
+   Full refresh of 2,048 sets       within 4 symbols at full load        full_load, default build
+   Full load sustained              every symbol enters in 143,750       full_load, default build
+                                    cycles
+   Latency, first beat in to last   at most 320 cycles back to back, at  latency, every build
+   beat out                         17.5 cycles a beat, and with beats
+                                    at 17, 35 and 52 cycles
+   Accuracy                         45 dB on 95 % of (line, tone)        accuracy, t64 build
+                                    pairs, within 1 dB of the
+                                    double-precision precoder
+   ===============================  ===================================  ============================
+
+The full-load run offers one beat every 17.5 cycles and holds each symbol's
+first beat until 143,750 cycles after the previous one. The refresh of 2,048
+packets starts at the first beat of the second symbol. FF_BUSY_COUNT,
+FB_BUSY_COUNT and CYCLE_COUNT are cleared there and read at the first beat of
+the fifth symbol, so the busy figures cover three symbols in which the refresh
+streams. The refresh ends when COMMIT_COUNT reaches 2,048, polled every 256
+cycles, so its length is rounded up by at most 256 cycles.
+
+The latency run sends three symbols of 64 tones with random sets in each source
+mode, with the sink always ready. A tone's latency is counted from the cycle
+its first beat is accepted to the cycle its last output beat is accepted. The
+run also reports the cycles per accepted input beat and, with beats at the
+limits, the latest acceptance of beats 1 to 3 after beat 0.
+
+The accuracy run takes 64 tones of a 16-line channel with couplings from -25
+to -45 dB and bit loadings of 2 to 15 from the channel library, loads their
+sets as packets, sends eight symbols of the library's points one symbol at a
+time, and hands every output to the library, which passes it through the
+channel and each receiver's FEQ and modulo. Every output is also checked
+bit-exactly against the model.
+
+5 Deliberate Test Bugs
+======================
+
+To show that the checks can fail, the faults below were applied once, by hand,
+to a copy of the testbench outside the repository, between the block's ports
+and the testbench, and run in the simulator at 16 lines and 64 tones. They are
+deliberate test bugs, not faults of the design, and no switch for them exists
+in the testbench. For this run the invariant checker was instantiated on the
+faulted signals instead of being bound into the block. Each fault was caught
+as listed.
+
+.. table:: Deliberate test bugs
+
+   ===  =======================================  ==============  =============================================
+   No.  Fault                                    Test            Caught by
+   ===  =======================================  ==============  =============================================
+   1    Every RAM write after the fill delayed   packet_traffic  Scoreboard set snapshots (1,355) and output
+        by 300 cycles                                            mismatches (64)
+   2    Tag bit 0 of precoded output beats       smoke           a_set_tag on every beat, output mismatches
+        flipped
+   3    One feedforward RAM write of a commit    random_coef     a_ff_commit, set snapshot of the tone, RAM
+        dropped                                                  image against the model
+   4    Line 1 of a precoded beat changed when   random_coef     a_ineffective_line (160), output mismatches
+        the line is invalid in TUSER
+   5    TLAST of tone 3, group 1 inverted        smoke           a_egress_order, scoreboard sideband check
+   6    Real part of line 0 of precoded beats    smoke           Output mismatches against the model
+        off by one LSB
+   ===  =======================================  ==============  =============================================
+
+6 Running
+=========
+
+The precoder's checks run from the repository root with the commands below.
+Test logs, builds and the model library are placed in ``build/pcd-dv``.
+
+.. table:: Commands
+
+   ===================================================================  ======================================
+   Command                                                              Runs
+   ===================================================================  ======================================
+   ``make -f dv/pcd/pcd.mk pcd-lint``                                   Verilator -Wall and slang on the
+                                                                        default, l2t4 and l8 builds, and on
+                                                                        the testbench in every test build
+   ``make -f dv/pcd/pcd.mk pcd-model-test``                             The model's self-test
+   ``make -f dv/pcd/pcd.mk pcd-test``                                   Every testbench build once, the model
+                                                                        self-test and the test list, the
+                                                                        figures to build/pcd/results.txt and a
+                                                                        last line with the passed and failed
+                                                                        counts
+   ``make -f dv/pcd/pcd.mk pcd-test-one TEST=t CFG=b SIM=s SEED=n``     One run of the list
+   ===================================================================  ======================================
+
+The Verilator builds compile with two jobs, one build at a time, and the tests
+run two at a time. The default build's testbench takes about ten minutes to
+compile on a loaded machine, and the whole list about as long again.
+
+7 Results
+=========
+
+The figures below come from one run of ``make -f dv/pcd/pcd.mk pcd-test`` on
+a copy of the repository at a single commit, in Verilator unless the table
+says otherwise. Each names the test id of the run that measured it.
+
+.. table:: Measured targets
+
+   ====================================  ===========  ==========  ===================================
+   Figure                                Measured     Limit       Run
+   ====================================  ===========  ==========  ===================================
+   Feedforward lanes busy at full load   85.48 %      90 %        full_load.default
+   Feedback lanes busy at full load      51.29 %      90 %        full_load.default
+   Full refresh of 2,048 sets            1.38 sym.    4 symbols   full_load.default
+   Symbol period at full load            143,750      143,750     full_load.default
+   Latency, back to back                 289 cycles   320         latency.default (seeds 1 to 3)
+   Latency, 17.5 cycles a beat           226 cycles   320         latency.default (seeds 1 to 3)
+   Latency, beats at 17, 35 and 52       226 cycles   320         latency.default (seeds 1 to 3)
+   Pairs at 45 dB                        99.90 %      95 %        accuracy.t64, seed 1
+                                         100.00 %                 accuracy.t64, seed 2
+   Excess over double precision, mean    0.222 dB     1 dB        accuracy.t64, seed 1
+                                         0.216 dB                 accuracy.t64, seed 2
+   ====================================  ===========  ==========  ===================================
+
+The full-load figures cover the three symbols in which the refresh streams,
+431,254 cycles. With beats at the limits the latest acceptances of beats 1 to
+3 were 17, 35 and 52 cycles after beat 0. Back to back the source was held to
+one beat every 15.1 cycles on average by the block's admission.
+
+In the accuracy runs every one of the 512 tones reached the channel library,
+and every output sample matched the bit-accurate model. The worst single
+(line, tone) pair was 1.86 dB (seed 1) and 1.91 dB (seed 2) above the
+double-precision precoder with the same coefficients, against a mean of
+0.22 dB. The limit of 1 dB is applied to the mean.
+
+All 72 runs of the test list and the model's self-test passed (73 passed, 0
+failed), and ``pcd-lint`` reported no warning. The other figures of the run
+are listed below.
+
+.. table:: Other measured figures
+
+   ========================================  ==========================  ==============================
+   Figure                                    Measured                    Run
+   ========================================  ==========================  ==============================
+   Reset release to both slaves ready        122,883 cycles (fill        reg_first_cycle.default
+                                             122,880)
+   Same, 64 tones and 2 lines with 4 tones   3,843 and 15 cycles         reg_first_cycle.t64, .l2t4
+   Wait states of the first access after     1                           reg_first_cycle
+   reset
+   Commit on the RAM write ports             60 cycles (14 at 8 lines)   commit_hold.t64, .l8
+   Hold of a first beat offered right        64 cycles (18 at 8 lines)   commit_hold.t64, .l8
+   after its packet's last beat
+   First beat and last packet beat met in    1 of 9 offsets              commit_race.t64
+   one cycle
+   Configuration writes that met a first     3 of 21 trials              config_race.t64
+   beat in one cycle
+   Second HOST_CMD while a read is busy      refused                     host_read.t64
+   Saturated output samples                  474                         full_scale.t64
+   Latency at 8 lines, worst of the three    105 cycles                  latency.l8
+   source modes
+   ========================================  ==========================  ==============================
+
+The full-load run gave the same figures in the simulator, and the accuracy run
+in the simulator the same as in Verilator.
+
+8 Not Run or Not Covered
+========================
+
+The items below were not run, or are covered only in part, at the time of
+this document.
+
+- Line and branch coverage of the precoder's RTL is not measured, and the
+  precoder has no cover points and no planted-fault (mutant) rows yet.
+- The formal proofs of the precoder are not part of the runs listed here.
+- Three cases of the table of requests that meet (Section 11 of the
+  specification) have no directed test: an event raised in the cycle its
+  status bit is cleared, a counter increment in the cycle of COUNTER_CLEAR,
+  and a host read of a word that a commit writes. The model masks the outcome
+  of the last, which the specification leaves free.
+- That a non-effective line contributes nothing is checked by the scoreboard's
+  bit-exact comparison, not by a port assertion, because the port checker
+  holds no model of the arithmetic.
+- The flight check counts a host read of a tone's feedforward words as a
+  feedforward read, so host reads under traffic can end a tone's flight early
+  in the testbench. This weakens the write check in host_read and never fails
+  it.
+- FF_BUSY_COUNT, FB_BUSY_COUNT and CYCLE_COUNT are measured, not predicted by
+  the model, because the specification does not fix them cycle by cycle.
+- The accuracy run covers 64 tones and eight symbols at two seeds, not 2,048
+  tones. The full-load run uses one seed.
+- The deliberate test bugs of Section 5 were run once by hand and are not part
+  of the test target.
