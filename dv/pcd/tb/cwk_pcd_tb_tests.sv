@@ -367,6 +367,7 @@ module cwk_pcd_tb_tests;
         "ctrl_linear":     test_ctrl_linear();
         "line_boundary":   test_line_boundary();
         "config_race":     test_config_race();
+        "line_full_load":  test_line_full_load();
         "sync_after_data": test_sync_after_data();
         "malformed":       test_malformed();
         "frame_in_flight": test_frame_in_flight();

@@ -337,6 +337,35 @@ task automatic test_line_boundary();
 endtask
 
 // ----------------------------------------------------------------------------
+// The same at full load: every tone of the build at 17.5 cycles a beat and
+// 143,750 cycles a symbol, the write landing two beats before each boundary
+// ----------------------------------------------------------------------------
+task automatic test_line_full_load();
+  int unsigned     tones;
+  longint unsigned boundary;
+  line_set_t       lines;
+  tones = MAX_TONES;
+  set_tone_count(tones);
+  load_sets(tones, 8192, 2);
+  lines = ALL_LINES & ~line_set_t'(1);
+  set_lines(lines);
+  tb.u_src.configure(SRC_FULL_LOAD, seed);
+  tb.u_src.set_symbol_period(SYMBOL_CYCLES);
+  for (int s = 0; s < 4; s++) send_symbol(s == 2);
+  boundary = tb.u_scoreboard.beats_in;
+  for (int s = 1; s < 4; s++) begin
+    boundary = boundary + tones * GROUPS;
+    wait_beats_in(boundary - 2);
+    lines[s % NUM_LINES]       = 1'b1;
+    lines[(s + 1) % NUM_LINES] = 1'b0;
+    set_lines(lines);
+  end
+  wait_traffic();
+  tb.u_src.set_symbol_period(0);
+  check_counters();
+endtask
+
+// ----------------------------------------------------------------------------
 // A sync symbol right after a data symbol, back to back, bit-exact
 // ----------------------------------------------------------------------------
 task automatic test_sync_after_data();
