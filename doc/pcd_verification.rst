@@ -168,6 +168,9 @@ invariant checker, which check every beat and every RAM write in every test.
    line_boundary     A line enabled and another disabled at each of nine symbol boundaries, source
                      back to back, the write landing from eight beats before to just after the
                      boundary, and a sync symbol among them
+   line_full_load    The same at full load: 2,048 tones with random sets at 17.5 cycles a beat and
+                     143,750 cycles a symbol, the write landing two beats before each of three
+                     boundaries, a sync symbol among them
    config_race       LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
                      offered from zero to six cycles later, so that the write's access phase ends in
                      the cycle the beat is accepted in some trials, counted and required
@@ -371,6 +374,12 @@ are listed below.
 
 The full-load run gave the same figures in the simulator, and the accuracy run
 in the simulator the same as in Verilator.
+
+The test line_full_load joined the list after that run. It was run alone, at a
+later commit, with ``make -f dv/pcd/pcd.mk pcd-test-one TEST=line_full_load
+CFG=default`` in Verilator and with SIM=simulator, and passed in both: 32,768
+beats of four symbols, every output bit-exact across three boundaries at which
+a line was enabled and another disabled.
 
 8 Not Run or Not Covered
 ========================
