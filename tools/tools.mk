@@ -15,7 +15,8 @@ SIMULATOR_RUN      = poppy sim --timescale 1ns/1ps $(1) $(2) --top tb \
 # ----------------------------------------------------------------------------
 # Synthesis lint
 # ----------------------------------------------------------------------------
-# $(1) file list. Refuses latches, loops, undriven and multiply driven nets.
+# $(1) file list, $(2) top module (the canceller if empty), $(3) defines as
+# -D options. Refuses latches, loops, undriven and multiply driven nets.
 SYNTH_LINT_NAME    := gatesyn
 SYNTH_LINT_VERSION := gatesyn --version
-SYNTH_LINT          = gatesyn lint --top cwk_vce --rules chip --no-latches -f $(1)
+SYNTH_LINT          = gatesyn lint --top $(if $(2),$(2),cwk_vce) --rules chip --no-latches $(3) -f $(1)
