@@ -229,7 +229,7 @@ include dv/mutants/mutants.mk
 # targets to LINT_TARGETS, ELAB_TARGETS, MUTANT_VERDICTS and FORMAL_TARGETS,
 # its test logs to TEST_ENTRIES (id:log), and its Verilator runs to
 # COV_ENTRIES (id:log, with the coverage file in COV_DATA_DIR as id.dat).
-BLOCK_FRAGMENTS ?=
+BLOCK_FRAGMENTS ?= dv/pcd/pcd.mk
 include $(BLOCK_FRAGMENTS)
 
 # ============================================================================

@@ -286,7 +286,7 @@ as listed.
 =========
 
 The precoder's checks run from the repository root with the commands below.
-Test logs, builds and the model library are placed in ``build/pcd-dv``.
+Test logs, builds and the model library are placed in ``build/pcd``.
 
 .. table:: Commands
 

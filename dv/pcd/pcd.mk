@@ -8,9 +8,9 @@ ifndef SIMULATOR_RUN
 include tools/tools.mk
 endif
 
-PCD_BUILD_DIR ?= build/pcd-dv
+PCD_BUILD_DIR ?= build/pcd
 PCD_LOG_DIR   := $(PCD_BUILD_DIR)/logs
-PCD_RESULTS   ?= build/pcd/results.txt
+PCD_RESULTS   ?= $(PCD_BUILD_DIR)/results.txt
 PCD_NPROC     ?= 2
 
 # ============================================================================
@@ -81,6 +81,18 @@ pcd-lint-tb:
 	  $(PCD_SLANG_LINT) $$defines -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) \
 	    --top tb || exit 1; \
 	done
+
+# ============================================================================
+# Elaboration by synthesis lint
+# ============================================================================
+.PHONY: pcd-elab-default pcd-elab-l2t4
+
+pcd-elab-default pcd-elab-l2t4: pcd-elab-%:
+	@mkdir -p $(PCD_BUILD_DIR)/elab
+	@echo "elab: precoder $* build"
+	@if ! $(call SYNTH_LINT,$(PCD_RTL_LIST),cwk_pcd,$(subst +define+,-D ,$(PCD_DEFINES_$*))) \
+	  > $(PCD_BUILD_DIR)/elab/$*.log 2>&1; then cat $(PCD_BUILD_DIR)/elab/$*.log; exit 1; fi
+	@grep -E "^(Warning|Error)" $(PCD_BUILD_DIR)/elab/$*.log || true
 
 # ============================================================================
 # Reference model
@@ -169,6 +181,13 @@ $(PCD_BUILD_DIR)/unit.pcd_model.log: FORCE_PCD
 	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/pcd.mk pcd-model-test > $@.tmp 2>&1 || rc=$$?; \
 	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_model (exit $$rc)"
 
+# The feedback unit's own testbench, in both simulators
+$(PCD_BUILD_DIR)/unit.pcd_feedback.log: FORCE_PCD
+	@mkdir -p $(@D)
+	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/unit/feedback/feedback.mk fb-test fb-sim-test \
+	  > $@.tmp 2>&1 || rc=$$?; \
+	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_feedback (exit $$rc)"
+
 .PHONY: FORCE_PCD pcd-top-tests
 FORCE_PCD:
 pcd-top-tests: $(PCD_TEST_LOGS)
@@ -192,11 +211,26 @@ pcd-test:
 	@mkdir -p $(dir $(PCD_RESULTS))
 	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k pcd-build || true
 	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k -j $(PCD_NPROC) \
-	  $(PCD_BUILD_DIR)/unit.pcd_model.log pcd-top-tests || true
-	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_RESULTS) \
-	  unit.pcd_model:$(PCD_BUILD_DIR)/unit.pcd_model.log \
-	  $(foreach id,$(PCD_TEST_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
+	  $(call pcd_entry_logs,$(PCD_TEST_ENTRIES)) || true
+	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_RESULTS) $(PCD_TEST_ENTRIES)
 
 .PHONY: pcd-clean
 pcd-clean:
 	rm -rf $(PCD_BUILD_DIR) $(dir $(PCD_RESULTS))
+
+# ============================================================================
+# Per-landing checks
+# ============================================================================
+# Entries of the test summary as id:log. Included by the top-level Makefile,
+# the precoder's parts join the lists that its per-landing targets run.
+PCD_TEST_ENTRIES := unit.pcd_model:$(PCD_BUILD_DIR)/unit.pcd_model.log \
+                    unit.pcd_feedback:$(PCD_BUILD_DIR)/unit.pcd_feedback.log \
+                    $(foreach id,$(PCD_TEST_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
+pcd_entry_logs    = $(foreach entry,$(1),$(lastword $(subst :, ,$(entry))))
+
+include formal/pcd/formal.mk
+
+LINT_TARGETS   += pcd-lint
+ELAB_TARGETS   += pcd-elab-default pcd-elab-l2t4
+TEST_ENTRIES   += $(PCD_TEST_ENTRIES)
+FORMAL_TARGETS += $(FORMAL_PCD_RUNS)

@@ -12,7 +12,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 FB_DIR   ?= dv/pcd/unit/feedback
-FB_BUILD ?= build/pcd-fb-dv
+FB_BUILD ?= build/pcd/unit/feedback
 FB_SEED  ?= 1
 FB_SEEDS ?= 1 2
 FB_TESTS ?= identity reverse random_order worst_order contexts paced late codes linear \
