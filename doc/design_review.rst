@@ -130,8 +130,8 @@ cuts a tone that is still open.
    P1     Serious    A framing error inside a tone leaves its context waiting for  The tone in progress at the first error is aborted. Its       Top-level test frame_in_flight: the error at every beat
                      beats that never come, so the context, the egress order and   context, v buffer and in-flight entry are freed, and its      position of a tone in flight with a packet pending for it,
                      the in-flight entry are held and both streams stop            admitted beats leave unprecoded ahead of the later beats      at 16, 8 and 2 lines; formal no-loss proof of the store
-   P2     Serious    The next symbol's effective set and linear flag are applied   Each tone carries its own effective set and linear flag,      Top-level tests line_boundary and sync_after_data at full
-                     to the last tones of the previous symbol still in the         fixed at admission, through the context and the v buffer to   load, bit-exact against the model
+   P2     Serious    The next symbol's effective set and linear flag are applied   Each tone carries its own effective set and linear flag,      Top-level tests line_boundary, line_full_load and
+                     to the last tones of the previous symbol still in the         fixed at admission, through the context and the v buffer to   sync_after_data back to back, bit-exact against the model
                      pipeline                                                      the feedforward
    P3     Minor      One staging RAM cannot feed a 60-cycle commit, so a commit    Two staging RAMs, header and B words beside P words, read in  Top-level test commit_hold: commit length and the hold of
                      takes 97 cycles and holds the tone's first beat that long     parallel                                                      the tone's first beat
@@ -140,8 +140,8 @@ cuts a tone that is still open.
                      PREADY                                                        writes and both stream slaves wait for its end
    P5     Minor      Within 1 dB of a double-precision precoder could never pass   The reference is a double-precision precoder with the same    Top-level test accuracy at bit loadings 2 to 15
                      on a noiseless channel                                        quantized coefficients that rounds only its output
-   Q1     Minor      A beat of tone 0 with a new index that cuts an open tone is   The beat is taken into a one-beat holding entry, the open     Top-level test malformed with a restart inside a tone
-                     accepted by a registered ready before the abort, while the    tone is aborted, and the beat is admitted from the entry
-                     block cannot yet admit it                                     under the usual checks, so it uses the set committed before
+   Q1     Minor      A beat of tone 0 with a new index that cuts an open tone is   The beat is taken into a one-beat holding entry, the open     Top-level tests malformed and frame_in_flight restart inside
+                     accepted by a registered ready before the abort, while the    tone is aborted, and the beat is admitted from the entry      a tone. A packet for tone 0 committed while the beat is held
+                     block cannot yet admit it                                     under the usual checks, so it uses the set committed before   has no test (known issue pcd-held-restart-set)
                                                                                    its admission
    =====  =========  ============================================================  ============================================================  ============================================================
