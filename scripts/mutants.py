@@ -29,6 +29,10 @@ EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 RUN_TIMEOUT = 900
 
+# File list and top that the build check reads, by the mutated file's prefix
+BLOCKS = [("rtl/cwk_pcd", "rtl/cwk_pcd.f", "cwk_pcd"),
+          ("rtl/", "rtl/cwk_vce.f", "cwk_vce")]
+
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -211,7 +215,8 @@ def run_one(row, command):
         return row, "line gone"
     with open(target, "w") as handle:
         handle.write(mutated)
-    verdict = run_in_copy(work, command, open(work + ".log", "w"))
+    verdict = run_in_copy(work, command, open(work + ".log", "w"),
+                          row["file"])
     # The copy and its build take several hundred megabytes; only the log
     # is kept, next to where the copy was, unless the row survived.
     if verdict != "SURVIVED":
@@ -219,10 +224,12 @@ def run_one(row, command):
     return row, verdict
 
 
-def run_in_copy(work, command, log):
+def run_in_copy(work, command, log, path="rtl/"):
+    file_list, top = next((listed, name) for prefix, listed, name in BLOCKS
+                          if path.startswith(prefix))
     built = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-         "-Wno-style", "-f", "rtl/cwk_vce.f", "--top-module", "cwk_vce"],
+         "-Wno-style", "-f", file_list, "--top-module", top],
         cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return "build error"
