@@ -2,30 +2,33 @@
 # mutants.mk : precoder tests run against a mutant row
 # ============================================================================
 # Run from the root of a mutated copy, as a unit's command in
-# dv/mutants/unit_tests.tsv. Each target fails at the first test that fails.
+# dv/mutants/unit_tests.tsv. The event simulator compiles each test in a
+# second or two, where a testbench build takes many minutes, so a row runs
+# there.
 
 SHELL := /bin/bash
 
-include dv/pcd/unit/feedback/feedback.mk
-
 PCD_MUT_CFG    ?= t64
+PCD_MUT_SIM    ?= simulator
 PCD_MUT_SEED   ?= 1
-PCD_MUT_TESTS  ?= smoke
+PCD_MUT_LIST   := dv/pcd/tests/tests.txt
 PCD_MUT_LOGS   := build/pcd-dv/logs
 PCD_MUT_ERRORS := %Error|^ERROR|Assertion failed|TEST FAILED
 
-FB_MUT_BUILD ?= l16
-FB_MUT_TESTS ?= $(FB_TESTS)
+# unit tests first, then every other test of the list on that build
+PCD_MUT_FIRST  ?=
+PCD_MUT_LISTED := $(shell awk '!/^\#/ && NF >= 4 && $$2 == "$(PCD_MUT_CFG)" && !seen[$$1]++ {print $$1}' $(PCD_MUT_LIST))
+PCD_MUT_TESTS  ?= $(PCD_MUT_FIRST) $(filter-out $(PCD_MUT_FIRST),$(PCD_MUT_LISTED))
 
 .PHONY: pcd-mut-top pcd-mut-fb
 
 # ----------------------------------------------------------------------------
-# Top-level tests on one build
+# Top-level tests, stopping at the first that fails
 # ----------------------------------------------------------------------------
 pcd-mut-top:
-	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk build/pcd-dv/vl_$(PCD_MUT_CFG)/Vtb
+	@[ -n "$(strip $(PCD_MUT_TESTS))" ] || { echo "no test for build $(PCD_MUT_CFG)"; exit 1; }
 	@for test in $(PCD_MUT_TESTS); do \
-	  log=$(PCD_MUT_LOGS)/pcd.$$test.$(PCD_MUT_CFG).verilator.$(PCD_MUT_SEED).log; \
+	  log=$(PCD_MUT_LOGS)/pcd.$$test.$(PCD_MUT_CFG).$(PCD_MUT_SIM).$(PCD_MUT_SEED).log; \
 	  rm -f $$log; \
 	  $(MAKE) --no-print-directory -f dv/pcd/pcd.mk $$log > /dev/null || exit 1; \
 	  if grep -q "^EXIT 0$$" $$log && grep -q "^TEST PASSED" $$log \
@@ -39,11 +42,7 @@ pcd-mut-top:
 	done
 
 # ----------------------------------------------------------------------------
-# Feedback unit testbench on one build and seed
+# Feedback unit testbench
 # ----------------------------------------------------------------------------
-# Warnings stay warnings here, because an operator change can leave a
-# signal unused without breaking the build.
 pcd-mut-fb:
-	@$(MAKE) --no-print-directory -f $(FB_DIR)/feedback.mk fb-test \
-	  FB_BUILDS=$(FB_MUT_BUILD) FB_SEEDS=1 FB_TESTS="$(FB_MUT_TESTS)" \
-	  FB_VFLAGS="$(FB_VFLAGS) -Wno-fatal"
+	@$(MAKE) --no-print-directory -f dv/pcd/unit/feedback/feedback.mk fb-sim-test
