@@ -28,6 +28,9 @@ ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 RUN_TIMEOUT = 900
+# A test command exits with this status when its tests reached no verdict,
+# which is no kill.
+NO_VERDICT = 125
 
 # File list and top that the build check reads, by the mutated file's prefix
 BLOCKS = [("rtl/cwk_pcd", "rtl/cwk_pcd.f", "cwk_pcd"),
@@ -239,6 +242,8 @@ def run_in_copy(work, command, log, path="rtl/"):
                                 timeout=RUN_TIMEOUT)
     except subprocess.TimeoutExpired:
         return "time-out"
+    if result.returncode == NO_VERDICT:
+        return "no verdict"
     return "killed" if result.returncode != 0 else "SURVIVED"
 
 
