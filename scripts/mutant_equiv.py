@@ -31,6 +31,9 @@ import mutants
 from mutants import COLUMNS, EQUIVALENT, ROOT, TABLE, read_rows
 FILE_LIST = os.path.join(ROOT, "rtl", "cwk_vce.f")
 SMALL = ["CWK_VCE_NUM_LINES=2", "CWK_VCE_MAX_TONES=4"]
+# a precoder row is proved within the precoder's own build
+PCD_FILE_LIST = os.path.join(ROOT, "rtl", "cwk_pcd.f")
+PCD_SMALL = ["CWK_PCD_NUM_LINES=2", "CWK_PCD_MAX_TONES=4"]
 SUFFIX = "_mutant"
 RESET = "rst_n"
 
@@ -42,8 +45,12 @@ RESET_FF = {"$adff", "$adffe", "$aldff", "$aldffe"}
 # ============================================================================
 # Mutated sources
 # ============================================================================
-def listed_files():
-    with open(FILE_LIST) as handle:
+def precoder(row):
+    return row["file"].startswith("rtl/cwk_pcd")
+
+
+def listed_files(row=None):
+    with open(PCD_FILE_LIST if row and precoder(row) else FILE_LIST) as handle:
         return [line.strip() for line in handle
                 if line.strip() and not line.startswith("//")]
 
@@ -73,7 +80,7 @@ def rename(text, names):
 
 
 def write_sources(row, extra, work):
-    files = listed_files() + extra
+    files = listed_files(row) + extra
     texts = {}
     for path in files:
         with open(os.path.join(ROOT, path)) as handle:
@@ -350,7 +357,7 @@ def prove(args):
     top = args.top or chain[row["file"]]
     if top not in chain.values():
         sys.exit(f"{top} does not enclose the mutated module")
-    defines = SMALL if args.small else []
+    defines = (PCD_SMALL if precoder(row) else SMALL) if args.small else []
     build_miter(top, defines, work)
     pairs = constrain(work, args.match)
     verdicts = run_sby(work, args.depth, args.engine, args.timeout)
