@@ -25,24 +25,45 @@ PCD_MUT_TESTS  ?= $(PCD_MUT_FIRST) $(filter-out $(PCD_MUT_FIRST),$(PCD_MUT_LISTE
 # ----------------------------------------------------------------------------
 # Top-level tests, stopping at the first that fails
 # ----------------------------------------------------------------------------
+# A failing test exits 1, a kill. A test that ends without a verdict, or a
+# log that is missing, exits with PCD_MUT_NO_VERDICT, which is no kill.
+PCD_MUT_NO_VERDICT := 125
+
 pcd-mut-top:
-	@[ -n "$(strip $(PCD_MUT_TESTS))" ] || { echo "no test for build $(PCD_MUT_CFG)"; exit 1; }
+	@[ -n "$(strip $(PCD_MUT_TESTS))" ] || { echo "no test for build $(PCD_MUT_CFG)"; exit $(PCD_MUT_NO_VERDICT); }
 	@for test in $(PCD_MUT_TESTS); do \
 	  log=$(PCD_MUT_LOGS)/pcd.$$test.$(PCD_MUT_CFG).$(PCD_MUT_SIM).$(PCD_MUT_SEED).log; \
 	  rm -f $$log; \
-	  $(MAKE) --no-print-directory -f dv/pcd/pcd.mk $$log > /dev/null || exit 1; \
-	  if grep -q "^EXIT 0$$" $$log && grep -q "^TEST PASSED" $$log \
+	  $(MAKE) --no-print-directory -f dv/pcd/pcd.mk $$log > /dev/null; \
+	  if [ ! -f $$log ]; then \
+	    echo "NO VERDICT $$test (no log)"; exit $(PCD_MUT_NO_VERDICT); \
+	  elif grep -q "^EXIT 0$$" $$log && grep -q "^TEST PASSED" $$log \
 	     && ! grep -qE "$(PCD_MUT_ERRORS)" $$log; then \
 	    echo "passed $$test"; \
-	  else \
+	  elif grep -qE "$(PCD_MUT_ERRORS)" $$log; then \
 	    echo "FAILED $$test ($$log)"; \
 	    grep -m 3 -E "$(PCD_MUT_ERRORS)" $$log | sed "s/^/  /"; \
 	    exit 1; \
+	  else \
+	    echo "NO VERDICT $$test ($$log)"; tail -n 3 $$log; exit $(PCD_MUT_NO_VERDICT); \
 	  fi; \
 	done
 
 # ----------------------------------------------------------------------------
 # Feedback unit testbench
 # ----------------------------------------------------------------------------
+# The testbench's make fails on any test without its pass line, so the logs
+# are read again here for a verdict.
+PCD_MUT_FB_BUILD := build/pcd-fb-dv
+PCD_MUT_FB_ERRORS := ^FAIL|ERROR|rror
+
 pcd-mut-fb:
-	@$(MAKE) --no-print-directory -f dv/pcd/unit/feedback/feedback.mk fb-sim-test
+	@rm -f $(PCD_MUT_FB_BUILD)/sim.*.log
+	@$(MAKE) --no-print-directory -f dv/pcd/unit/feedback/feedback.mk fb-sim-test \
+	  FB_BUILD=$(PCD_MUT_FB_BUILD) || true
+	@logs=$$(ls $(PCD_MUT_FB_BUILD)/sim.*.log 2>/dev/null); \
+	if [ -z "$$logs" ]; then echo "NO VERDICT (no log)"; exit $(PCD_MUT_NO_VERDICT); fi; \
+	if grep -lE "$(PCD_MUT_FB_ERRORS)" $$logs; then exit 1; fi; \
+	for log in $$logs; do \
+	  grep -q "^PASS " $$log || { echo "NO VERDICT ($$log)"; exit $(PCD_MUT_NO_VERDICT); }; \
+	done
