@@ -303,8 +303,8 @@ while both buffers are taken. Packets commit in arrival order, so of two sets
 for one tone the later stays.
 
 The commit of tone t writes its header and B words on the feedback RAM's write
-port and its P words on the feedforward RAM's write port, in parallel, in WP
-cycles (60 for 16 lines). A tone is in flight from the cycle its first beat is
+port and its P words on the feedforward RAM's write port, in parallel, in
+max(WB, WP) cycles (60 for 16 lines). A tone is in flight from the cycle its first beat is
 admitted until the cycle the feedforward issues its last read, or until it is
 aborted (Section 7). A commit of tone t starts only in a cycle in which tone t
 is not in flight. A packet is pending from the cycle after its last beat is
@@ -313,8 +313,10 @@ beat of tone t is not accepted. A later packet waits behind a pending one, so a
 tone in flight can delay the commits of other tones.
 
 Every tone of every symbol is therefore computed with one whole coefficient
-set, the one last committed before its first beat was accepted, and the words
-of that set are not written while the tone is in flight.
+set, the one last committed before the tone was admitted, and the words of
+that set are not written while the tone is in flight. The first read of a
+tone's words is the read of its header word, so a tone uses the set that the
+feedback RAM holds when that read is issued.
 
 6 Lines
 =======
@@ -356,12 +358,17 @@ symbol.
 8 Flow Control and Latency
 ==========================
 
-The first beat of a tone is accepted only when the block can take the whole
+The first beat of a tone is admitted only when the block can take the whole
 tone: a feedback context, a v buffer and an egress credit are free, at most
 one tone waits for the feedforward, no packet for the tone is pending, and the
-identity fill has ended. Other beats are accepted when the egress order FIFO
-has room. Output beats wait for ``m_axis_tready`` without limit, and the block
-stops accepting input when its buffers fill.
+identity fill has ended. A tone's first beat is admitted in the cycle it is
+accepted, with one exception: a beat of tone 0, group 0 with a new symbol index
+that arrives while a tone of the current symbol is open is accepted into a
+one-beat holding entry, and is admitted from there once the open tone has been
+aborted and the conditions above hold. No other beat is accepted while the
+entry is taken. Other beats are accepted when the egress order FIFO has room,
+at up to one beat a cycle. Output beats wait for ``m_axis_tready`` without
+limit, and the block stops accepting input when its buffers fill.
 
 The latency of a tone runs from the acceptance of its first input beat to the
 acceptance of its last output beat with ``m_axis_tready`` high. It is at most
@@ -379,7 +386,7 @@ reset synchronizer releases two cycles after it rises, ``s_axis_tready``,
 ``s_coef_tready``, ``m_axis_tvalid``, ``pready``, ``irq`` and every RAM enable
 are low. After that the APB slave works at once, and the block writes the
 identity set (order 0 to 15, zero B and P, tag 0, zero scales, the tone's number
-in the tone field) to every tone of both RAMs, which takes MAX_TONES x WP
+in the tone field) to every tone of both RAMs, which takes MAX_TONES x max(WB, WP)
 cycles (122,880 for the default build). Both stream slaves stay not ready until
 the fill ends, which raises FILL_DONE.
 
