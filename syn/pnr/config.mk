@@ -5,14 +5,16 @@
 # ----------------------------------------------------------------------------
 # Unit
 # ----------------------------------------------------------------------------
-# PNR_UNIT names the unit (ingress, canceller, ...). Paths are taken from the
-# place of this file, so the flow may run from any folder.
+# PNR_UNIT names the unit (ingress, canceller, ...) and PNR_PREFIX its block
+# (cwk_vce, cwk_pcd). Paths are taken from the place of this file, so the
+# flow may run from any folder.
 $(if $(PNR_UNIT),,$(error PNR_UNIT must name the unit to lay out))
+PNR_PREFIX    ?= cwk_vce
 PNR_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 PNR_BUILD_DIR ?= $(PNR_ROOT)/build/pnr
 PNR_UNIT_DIR  := $(PNR_BUILD_DIR)/$(PNR_UNIT)
 
-export DESIGN_NAME         = cwk_vce_$(PNR_UNIT)
+export DESIGN_NAME         = $(PNR_PREFIX)_$(PNR_UNIT)
 export DESIGN_NICKNAME     = $(PNR_UNIT)
 export PLATFORM            = asap7
 export WORK_HOME           = $(PNR_UNIT_DIR)/flow
@@ -59,7 +61,19 @@ export HOLD_SLACK_MARGIN   = 10
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-# Only the updater's commit buffer holds over 4,096 bits at full size, and the
-# updater is laid out at 2 lines and 4 tones, where the buffer is built from
-# flops. So no register file macro is placed and no macro LEF or Liberty file
-# is listed. The coefficient and tap RAMs are ports.
+# In the canceller only the updater's commit buffer holds over 4,096 bits at
+# full size, and the updater is laid out at 2 lines and 4 tones, where the
+# buffer is built from flops. The precoder's coefficient store keeps its two
+# staging buffers in four register file tiles at full size. The coefficient,
+# tap and both precoder RAMs are ports. The tile has one Liberty view, which
+# serves both corners, and no GDS.
+PNR_MACRO_UNITS = cwk_pcd_coef_store
+
+ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+endif
