@@ -25,6 +25,21 @@ PNR_REPORTER        ?= syn/pnr/route_report.tcl
 PNR_RESET_TB        ?= syn/pnr/cwk_vce_reset_tb.sv
 PNR_TEST            ?= smoke
 PNR_SEED            ?= 1
+PNR_PREFIX          ?= cwk_vce
+PNR_FILE_LIST       ?= $(SYN_FILE_LIST)
+PNR_SYN_SDC         ?= $(SYN_SDC)
+PNR_NETLIST_TESTS   ?= 1
+PNR_TARGET          ?= pnr
+
+# The precoder's units go through the same steps under its own prefix and
+# folder. The feedback unit synthesizes to about 40,800 cells at full size and
+# is laid out at 2 lines and 4 tones. The precoder has no netlist testbench
+# yet, so its check reports both netlist tests as not built.
+PNR_PCD_VARS = PNR_PREFIX=cwk_pcd PNR_FILE_LIST=$(SYN_PCD_FILE_LIST) PNR_SYN_SDC=$(SYN_PCD_SDC) \
+               PNR_BUILD=$(PNR_BUILD)/pcd PNR_NETLIST_TESTS=0 PNR_TARGET=pnr-pcd \
+               PNR_FULL_UNITS="ingress feedforward egress coef_store regs" \
+               PNR_REDUCED_UNITS="feedback" \
+               PNR_REDUCED_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4"
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -46,7 +61,8 @@ pnr_unit_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINE
 
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
            -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-           PNR_UNIT=$(1) PNR_BUILD_DIR=$(abspath $(PNR_BUILD)) OPENROAD_EXE=$(PNR_ROUTER) \
+           PNR_UNIT=$(1) PNR_PREFIX=$(PNR_PREFIX) PNR_BUILD_DIR=$(abspath $(PNR_BUILD)) \
+           OPENROAD_EXE=$(PNR_ROUTER) \
            NUM_CORES=$(NPROC)
 
 pnr_sim = $(PNR_SIM) sim --timescale 1ns/1ps -nospecify $(addprefix +define+,$(PNR_DEFINES)) \
@@ -57,12 +73,19 @@ pnr_sim = $(PNR_SIM) sim --timescale 1ns/1ps -nospecify $(addprefix +define+,$(P
 # ----------------------------------------------------------------------------
 # Every step runs even when an earlier unit fails. pnr-check then reads each
 # step's status and report and fails on any that is missing or short.
-.PHONY: pnr pnr-inputs pnr-synth pnr-gls pnr-check pnr-versions
+.PHONY: pnr pnr-pcd pnr-units pnr-inputs pnr-synth pnr-gls pnr-check pnr-versions
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=pnr-unit-%) pnr-gls || true
 	@$(MAKE) --no-print-directory pnr-check
+
+pnr-pcd:
+	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-synth
+	@$(MAKE) --no-print-directory -k $(PNR_PCD_VARS) pnr-units || true
+	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-check
+
+pnr-units: $(PNR_UNITS:%=pnr-unit-%)
 
 pnr-inputs: synth-inputs
 	@test -n "$(PNR_ROUTER)" || { echo "router not found"; exit 1; }
@@ -82,8 +105,8 @@ pnr-versions:
 # The block netlist feeds the netlist tests, the unit netlists the layouts.
 pnr-synth: pnr-inputs
 	@rm -rf $(PNR_BUILD)
-	$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn,$(PNR_DEFINES))
-	$(foreach unit,$(PNR_UNITS),$(call syn_run,cwk_vce_$(unit),$(PNR_BUILD)/$(unit)/syn,$(call pnr_unit_defines,$(unit))))
+	$(if $(filter 1,$(PNR_NETLIST_TESTS)),$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn,$(PNR_DEFINES)))
+	$(foreach unit,$(PNR_UNITS),$(call syn_run,$(PNR_PREFIX)_$(unit),$(PNR_BUILD)/$(unit)/syn,$(call pnr_unit_defines,$(unit)),$(PNR_FILE_LIST),$(PNR_SYN_SDC)))
 
 # ----------------------------------------------------------------------------
 # Layout, report and equivalence of one unit
@@ -92,7 +115,7 @@ pnr-synth: pnr-inputs
 # netlist is proved against the RTL of the same size, with registers free to
 # be merged or moved, and only exit 0 counts.
 pnr-unit-%:
-	@test -s $(PNR_BUILD)/$*/syn/cwk_vce_$*.v || { echo "no netlist of $*, run make pnr-synth"; exit 1; }
+	@test -s $(PNR_BUILD)/$*/syn/$(PNR_PREFIX)_$*.v || { echo "no netlist of $*, run make pnr-synth"; exit 1; }
 	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/eq $(PNR_BUILD)/$*/*.status $(PNR_BUILD)/$*/route_report.txt
 	@echo "layout of $*"
 	@start=$$(date +%s); rc=0; \
@@ -107,7 +130,7 @@ pnr-unit-%:
 	@echo "equivalence of $*"
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
-	@$(SYN_TOOL) ref --top cwk_vce_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) -f $(SYN_FILE_LIST) \
+	@$(SYN_TOOL) ref --top $(PNR_PREFIX)_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) -f $(PNR_FILE_LIST) \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/findings.txt \
 	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 \
 	  || { echo "1 0" > $(PNR_BUILD)/$*/eq.status; tail -5 $(PNR_BUILD)/$*/eq/ref.log; exit 1; }
@@ -115,8 +138,8 @@ pnr-unit-%:
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'cwk_vce_$*'"; \
-	  echo "verilog_design2_top: 'cwk_vce_$*'"; \
+	  echo "verilog_design1_top: '$(PNR_PREFIX)_$*'"; \
+	  echo "verilog_design2_top: '$(PNR_PREFIX)_$*'"; \
 	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIB_FILES),'$(abspath $(lib))'))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
@@ -165,7 +188,7 @@ pnr-gls:
 pnr-check:
 	@{ \
 	  echo "Layout on ASAP7 RVT, corners WC (SS 0.63 V 100 C) and BC (FF 0.77 V 25 C), clock 1739 ps"; \
-	  echo "Every unit laid out alone; measured by make pnr"; \
+	  echo "Every unit laid out alone; measured by make $(PNR_TARGET)"; \
 	  echo "Size full: $(PNR_FULL_DEFINES); size l2t4: $(PNR_REDUCED_DEFINES)"; \
 	  echo; \
 	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
@@ -212,9 +235,10 @@ pnr-check:
 	  name=$$run; [ $$run = test ] && name="top-level test $(PNR_TEST), seed $(PNR_SEED)"; \
 	  [ $$run = reset ] && name="reset from x, control outputs known"; \
 	  verdict=pass; [ "$$rc" = 0 ] || { verdict="FAIL (exit $$rc)"; failed=1; }; \
+	  [ $(PNR_NETLIST_TESTS) = 1 ] || { verdict="FAIL (not built)"; failed=1; }; \
 	  printf "Block netlist, %-40s %s, %s s\n" "$$name:" "$$verdict" $$seconds >> $(PNR_BUILD)/results.txt; \
 	done; \
 	block=$$(awk '{ print $$2 }' $(PNR_BUILD)/block/syn/summary.txt 2>/dev/null); \
-	echo "Block netlist cells, size l2t4: $${block:-missing}" >> $(PNR_BUILD)/results.txt; \
+	[ $(PNR_NETLIST_TESTS) = 0 ] || echo "Block netlist cells, size l2t4: $${block:-missing}" >> $(PNR_BUILD)/results.txt; \
 	cat $(PNR_BUILD)/results.txt; \
 	[ $$failed = 0 ] || { echo "make pnr failed"; exit 1; }
