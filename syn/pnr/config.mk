@@ -39,10 +39,12 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # The monitor and the register unit have far more ports than their logic
 # needs for its own area (5,711 and 4,185 pins at full size), so they get a
 # lower utilization and pins are placed on every track to fit them on the
-# edge.
-PNR_UTILIZATION           = 40
-PNR_UTILIZATION_monitor   = 25
-PNR_UTILIZATION_regs      = 30
+# edge. The precoder's coefficient store is mostly register file tiles,
+# whose pin edges need room for the router.
+PNR_UTILIZATION            = 40
+PNR_UTILIZATION_monitor    = 25
+PNR_UTILIZATION_regs       = 30
+PNR_UTILIZATION_coef_store = 30
 
 export CORE_UTILIZATION    = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
 export CORE_ASPECT_RATIO   = 1
@@ -66,7 +68,10 @@ export HOLD_SLACK_MARGIN   = 10
 # buffer is built from flops. The precoder's coefficient store keeps its two
 # staging buffers in four register file tiles at full size. The coefficient,
 # tap and both precoder RAMs are ports. The tile has one Liberty view, which
-# serves both corners, and no GDS.
+# serves both corners, and no GDS. The power grid of pdn_tiles.tcl keeps the
+# core straps out of a halo around each tile and feeds its M4 rails, because
+# core straps across the tile pins left the router with shorts and spacing
+# faults.
 PNR_MACRO_UNITS = cwk_pcd_coef_store
 
 ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
@@ -75,5 +80,6 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
+export PDN_TCL             = $(PNR_ROOT)/syn/pnr/pdn_tiles.tcl
 export GDS_ALLOW_EMPTY     = fake.*
 endif
