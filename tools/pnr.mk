@@ -30,13 +30,17 @@ PNR_FILE_LIST       ?= $(SYN_FILE_LIST)
 PNR_SYN_SDC         ?= $(SYN_SDC)
 PNR_NETLIST_TESTS   ?= 1
 PNR_TARGET          ?= pnr
+PNR_EQ_RESET_UNITS  ?=
 
 # The precoder's units go through the same steps under its own prefix and
-# folder. The feedback unit synthesizes to about 40,800 cells at full size and
+# folder. The proof of its egress starts from two cycles of reset, because
+# from any power-up state the checker finds no register relation and gives no
+# answer. The feedback unit synthesizes to about 40,800 cells at full size and
 # is laid out at 2 lines and 4 tones. The precoder has no netlist testbench
 # yet, so its check reports both netlist tests as not built.
 PNR_PCD_VARS = PNR_PREFIX=cwk_pcd PNR_FILE_LIST=$(SYN_PCD_FILE_LIST) PNR_SYN_SDC=$(SYN_PCD_SDC) \
                PNR_BUILD=$(PNR_BUILD)/pcd PNR_NETLIST_TESTS=0 PNR_TARGET=pnr-pcd \
+               PNR_EQ_RESET_UNITS=egress \
                PNR_FULL_UNITS="ingress feedforward egress coef_store regs" \
                PNR_REDUCED_UNITS="feedback" \
                PNR_REDUCED_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4"
@@ -130,7 +134,8 @@ pnr-unit-%:
 	@echo "equivalence of $*"
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
-	@$(SYN_TOOL) ref --top $(PNR_PREFIX)_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) -f $(PNR_FILE_LIST) \
+	@$(SYN_TOOL) ref --top $(PNR_PREFIX)_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) \
+	  $(addprefix --lib ,$(SYN_MACRO_LIBS)) -f $(PNR_FILE_LIST) \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/findings.txt \
 	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 \
 	  || { echo "1 0" > $(PNR_BUILD)/$*/eq.status; tail -5 $(PNR_BUILD)/$*/eq/ref.log; exit 1; }
@@ -140,8 +145,9 @@ pnr-unit-%:
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(PNR_PREFIX)_$*'"; \
 	  echo "verilog_design2_top: '$(PNR_PREFIX)_$*'"; \
-	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIB_FILES),'$(abspath $(lib))'))]"; \
+	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIB_FILES) $(SYN_MACRO_LIBS),'$(abspath $(lib))'))]"; \
 	  echo "mode: replace"; \
+	  $(if $(filter $*,$(PNR_EQ_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 2";) \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
