@@ -71,7 +71,8 @@ export HOLD_SLACK_MARGIN   = 10
 # serves both corners, and no GDS. The power grid of pdn_tiles.tcl keeps the
 # core straps out of a halo around each tile and feeds its M4 rails, because
 # core straps across the tile pins left the router with shorts and spacing
-# faults.
+# faults. The tiles are kept 4 um apart, as 2 um left too few tracks to the
+# pins on their left edges.
 PNR_MACRO_UNITS = cwk_pcd_coef_store
 
 ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
@@ -79,7 +80,7 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACE_HALO    = 4 4
 export PDN_TCL             = $(PNR_ROOT)/syn/pnr/pdn_tiles.tcl
 export GDS_ALLOW_EMPTY     = fake.*
 endif
