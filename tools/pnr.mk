@@ -35,7 +35,7 @@ PNR_EQ_RESET_UNITS  ?=
 # The precoder's units go through the same steps under its own prefix and
 # folder. The proof of its egress starts from two cycles of reset, because
 # from any power-up state the checker finds no register relation and gives no
-# answer. The feedback unit synthesizes to about 40,800 cells at full size and
+# answer. The feedback unit synthesizes to about 40,400 cells at full size and
 # is laid out at 2 lines and 4 tones. The precoder has no netlist testbench
 # yet, so its check reports both netlist tests as not built.
 PNR_PCD_VARS = PNR_PREFIX=cwk_pcd PNR_FILE_LIST=$(SYN_PCD_FILE_LIST) PNR_SYN_SDC=$(SYN_PCD_SDC) \
