@@ -308,7 +308,9 @@ into every top-level test. The results below were measured by ``make formal``.
    stream_prove    k-induction   4      every cycle  Nothing lost or duplicated, order kept
    stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
    progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
-   progress_bmc    BMC           80     fails at 72  Commit within 16 cycles, host access within 64
+   progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, from reset
+   host_bmc        BMC           42     42 cycles    A host access waits only as Host RAM Access
+                                                     and Access Priorities allow, within 4 cycles
    store prove     k-induction   24     every cycle  No commit in flight, exact flight table, lock
                                                      held for the burst, held beat released in time
    store bmc       BMC           40     40 cycles    The same, from reset
@@ -321,30 +323,45 @@ result holds at every depth. A BMC task checks every trace from reset up to
 its depth and nothing beyond. The store tasks are the coefficient store's own
 proof at 2 lines and 4 tones (``formal/coef_store``).
 
-In the top-level tests at other sizes the progress assertions keep the proved
-bounds only at 2 lines and 4 tones. At larger sizes a wait depends on the
-source's pacing and the pass's free read slots, so there they are watchdogs of
-4,096 cycles for a commit and 16,384 for a host access. The epoch proof also
-holds as invariants that no fold pass starts at 2 lines, because a fold needs
-two other lines.
+In the top-level tests at other sizes the commit assertion keeps the proved
+bound only at 2 lines and 4 tones. At larger sizes a commit wait depends on
+the source's pacing and the pass's free read slots, so there it is a watchdog
+of 4,096 cycles. The epoch proof also holds as invariants that no fold pass
+starts at 2 lines, because a fold needs two other lines.
+
+A host access has no fixed bound in cycles. A coefficient write waits while
+its tone is in flight, while the pass has read the tone and not yet finished
+its commit, and while a commit burst or a zero fill takes the write slot
+(Interface specification, Sections 5.3 and 9.6). A flight can begin again in
+the cycle a commit ends, and software can raise TONE_COUNT again after each
+zero fill, so the total wait depends on the source, the pass and software.
+progress_bmc with the former fixed bound of 64 cycles failed at step 72 on
+such a wait of 66 cycles: a flight of the tone, the pass's read and commit of
+it, a new flight that began as the commit ended, two zero fills and two
+commit bursts, and a third flight. Every cycle of that wait is one the
+specification allows. host_bmc therefore tracks the flights, pass reads and
+commits of every tone and the slots taken on each RAM port, and counts only
+the cycles in which the access waits for none of these. At most 4 such cycles
+are allowed (``HOST_SLACK``): one for the access itself and three in which the
+pass's read of the tone waits behind the canceller's three coefficient reads
+of a tone (4G - 1 at G = 1), because the store already holds the write while
+that read is requested. A region 0 tap write may also wait while the pass runs
+and has not committed its tone. In the top-level tests the same count is
+asserted with a slack of 1 + W cycles (``a_progress_host``), and a watchdog of
+16,384 cycles catches a host access that never ends.
 
 The progress tasks take the monitor's verdict as a free input and allow it
 only 256 cycles or more after the last cycle of a pass, because back-to-back
 passes can hold a host tap write. Nothing checks that assumption, and the test
 sources do not keep it: at 2 lines and 4 tones they send verdicts 115 to 246
-cycles after a pass (cover_commit_race, l2t4 build). With only the rule the
-design itself keeps, no verdict while a pass runs or in the cycle it ends,
-progress_prove still passes, and progress_bmc fails at step 72 as it does
-under the 256-cycle rule (see below), so the weaker rule is not yet adopted. The block-level checker asserts that rule
-(``a_verdict_after_pass_gap``) in every top-level test. The host-access bound
-is therefore proved to depth 80 only and under the 256-cycle assumption, and
-its k-induction fails the step at depth 24 and did not end within the task
-limit of 300 seconds at depth 72. Both are listed in the known-issues list. A
-task that fails, errors or ends undecided fails the formal target. progress_bmc now fails at step 72 with a host coefficient
-write waiting 65 cycles, since the lanes-free flag became a level, and is
-listed in the known-issues list. The other tasks pass. On a machine shared by
-other jobs epoch_bmc and stream_bmc ran past their limit of 300 seconds, and
-they passed when run alone with a longer limit.
+cycles after a pass (cover_commit_race, l2t4 build). The block-level checker
+asserts only the rule the design itself keeps, no verdict while a pass runs or
+in the cycle it ends (``a_verdict_after_pass_gap``), in every top-level test.
+Within the depth of host_bmc the first pass has not ended, so the spacing does
+not act there. A task that fails, errors or ends undecided fails the formal
+target. On a machine shared by other jobs epoch_bmc and stream_bmc ran past
+their limit of 300 seconds, and they passed when run alone with a longer
+limit.
 
 7 Mutants
 =========

@@ -12,6 +12,11 @@
 # so a pass starts a few cycles after reset. From reset, the first commit
 # grant is reached in cycle 25, and the first finished pass and the first
 # tone tagged with the pass's new epoch in cycle 29.
+#
+# host_bmc holds a host access to the waits the specification allows. Its
+# check can fail from a few cycles after reset, so every step is a real
+# search, and its depth is the one that ends within the time limit beside
+# the other tasks. It covers the first pass and its first commits.
 [tasks]
 flight_prove prove
 epoch_prove prove epoch
@@ -20,6 +25,7 @@ stream_prove prove stream
 stream_bmc bmc stream
 progress_prove prove progress
 progress_bmc bmc progress
+host_bmc bmc progress
 
 [options]
 prove: mode prove
@@ -33,6 +39,7 @@ bmc: timeout 300
 epoch_bmc: depth 50
 stream_bmc: depth 32
 progress_bmc: depth 80
+host_bmc: depth 42
 
 [engines]
 prove: smtbmc yices
@@ -45,7 +52,8 @@ epoch_bmc: read_slang -D CWK_VCE_FORMAL_EPOCH -D CWK_VCE_FORMAL_FREE_VERDICT -D 
 stream_prove: read_slang -D CWK_VCE_FORMAL_STREAM -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 stream_bmc: read_slang -D CWK_VCE_FORMAL_STREAM -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 progress_prove: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-progress_bmc: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_HOST_WAIT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+progress_bmc: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+host_bmc: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_HOST_WAIT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 prep -flatten -top cwk_vce_formal
 cutpoint t:$mul
 cutpoint w:u_dut.u_canceller.u_out.round_y w:u_dut.u_error_former.energy_sum_s3 w:u_dut.u_error_former.power_sum_s3

@@ -53,11 +53,13 @@ module cwk_vce_formal
 `ifndef CWK_VCE_FORMAL_COMMIT_BOUND
   `define CWK_VCE_FORMAL_COMMIT_BOUND 16
 `endif
-`ifndef CWK_VCE_FORMAL_HOST_BOUND
-  `define CWK_VCE_FORMAL_HOST_BOUND 64
-`endif
   localparam int COMMIT_BOUND = `CWK_VCE_FORMAL_COMMIT_BOUND;
-  localparam int HOST_BOUND = `CWK_VCE_FORMAL_HOST_BOUND;
+  // A host access may wait as long as its tone is in flight or read and not
+  // yet committed by the pass, and while a client of higher priority takes
+  // its RAM slot. Beside those it may spend one cycle on its own RAM access
+  // and three on a pass read of its tone that waits behind the canceller's
+  // three coefficient reads of a tone (4G - 1 at G = 1).
+  localparam int HOST_SLACK = 4;
   localparam int WAIT_W = 8;
 
   // ==========================================================================
@@ -1035,19 +1037,104 @@ module cwk_vce_formal
   // ==========================================================================
   logic              host_busy_q;
   logic [WAIT_W-1:0] commit_wait_q;
-  logic [WAIT_W-1:0] host_wait_q;
+  logic [WAIT_W-1:0] host_free_q;
+
+  // host access fields at the request
+  logic              host_write_q;
+  logic              host_ram_q;
+  logic [TONE_W-1:0] host_tone_q;
+  logic              host_taps_q;
+
+  always_ff @(posedge clk) begin
+    if (host_req) begin
+      host_write_q <= u_dut.reg_store_host_write;
+      host_ram_q   <= u_dut.reg_store_host_ram;
+      host_tone_q  <= u_dut.reg_store_host_ram ?
+          u_dut.reg_store_host_addr[GROUP_W+:TONE_W] :
+          u_dut.reg_store_host_addr[COEF_STRIDE_LOG2+:TONE_W];
+      host_taps_q  <= !u_dut.reg_store_host_addr[TAP_ADDR_W-1];
+    end
+  end
+
+  // flights, pass reads and commits of every tone
+  logic [MAX_TONES-1:0][FLIGHT_W-1:0] flights_q;
+  logic [MAX_TONES-1:0]               pass_read_q;
+  logic [MAX_TONES-1:0]               pass_committed_q;
+  logic                               upd_coef_read;
+  logic [TONE_W-1:0]                  upd_coef_read_tone;
+  logic                               burst_last;
+  logic [TONE_W-1:0]                  burst_tone;
+
+  assign upd_coef_read = u_dut.store_upd_coef_rd_gnt;
+  assign upd_coef_read_tone = u_dut.upd_store_coef_rd_addr[COEF_ADDR_W-1-:TONE_W];
+  assign burst_last = u_dut.upd_store_coef_wr_en
+                   && (u_dut.upd_store_coef_wr_addr[COEF_STRIDE_LOG2-1:0]
+                       == COEF_STRIDE_LOG2'(COEF_WORDS - 1));
+  assign burst_tone = u_dut.upd_store_coef_wr_addr[COEF_ADDR_W-1-:TONE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flights_q        <= '0;
+      pass_read_q      <= '0;
+      pass_committed_q <= '0;
+    end else begin
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        flights_q[tone] <= flights_q[tone]
+            + FLIGHT_W'(ing_flight_start && (ing_flight_tone == TONE_W'(tone)))
+            - FLIGHT_W'(canc_flight_end && (canc_flight_tone == TONE_W'(tone)));
+        if (!u_dut.upd_all_pass_active) begin
+          pass_read_q[tone]      <= 1'b0;
+          pass_committed_q[tone] <= 1'b0;
+        end else if (burst_last && (burst_tone == TONE_W'(tone))) begin
+          pass_read_q[tone]      <= 1'b0;
+          pass_committed_q[tone] <= 1'b1;
+        end else if (upd_coef_read && (upd_coef_read_tone == TONE_W'(tone))) begin
+          pass_read_q[tone] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // waits the specification allows
+  logic host_in_flight;
+  logic host_uncommitted;
+  logic host_slot_taken;
+  logic host_may_wait;
+
+  assign host_in_flight = (flights_q[host_tone_q] != '0)
+                       || (ing_flight_start && (ing_flight_tone == host_tone_q));
+  assign host_uncommitted = host_ram_q ?
+      (u_dut.upd_all_pass_active && !pass_committed_q[host_tone_q]) :
+      (pass_read_q[host_tone_q]
+       || (upd_coef_read && (upd_coef_read_tone == host_tone_q)));
+
+  always_comb begin
+    unique case ({host_write_q, host_ram_q})
+      2'b00:   host_slot_taken = canc_rd_en;
+      2'b01:   host_slot_taken = ing_rd_en;
+      2'b10:   host_slot_taken = u_dut.upd_store_coef_wr_en || u_dut.u_coef_store.u_host.fill_go;
+      default: host_slot_taken = u_dut.ef_store_wr_en || u_dut.upd_store_tap_wr_en;
+    endcase
+  end
+
+  assign host_may_wait = host_slot_taken
+                      || (host_write_q && (!host_ram_q || host_taps_q)
+                          && (host_in_flight || host_uncommitted));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_busy_q   <= 1'b0;
       commit_wait_q <= '0;
-      host_wait_q   <= '0;
+      host_free_q   <= '0;
     end else begin
       commit_wait_q <= (commit_req && !commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
       if (host_req || host_done) host_busy_q <= host_req;
-      host_wait_q <= (host_busy_q && !host_done && (host_wait_q != '1)) ?
-          host_wait_q + WAIT_W'(1) : '0;
+      if (host_req) begin
+        host_free_q <= '0;
+      end else if (host_busy_q && !host_done && !host_may_wait && (host_free_q != '1)) begin
+        host_free_q <= host_free_q + WAIT_W'(1);
+      end
     end
   end
 
@@ -1056,7 +1143,7 @@ module cwk_vce_formal
     if (!init_q) begin
       assert (commit_wait_q <= WAIT_W'(COMMIT_BOUND));
 `ifdef CWK_VCE_FORMAL_HOST_WAIT
-      assert (host_wait_q <= WAIT_W'(HOST_BOUND));
+      assert (host_free_q <= WAIT_W'(HOST_SLACK));
 `endif
     end
   end

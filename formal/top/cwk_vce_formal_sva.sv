@@ -49,7 +49,16 @@ module cwk_vce_formal_sva
     input logic       [ TAP_ADDR_W-1:0] upd_store_tap_wr_addr,
     input logic                         upd_store_pass_done,
     input logic                         reg_store_host_req,
+    input logic                         reg_store_host_write,
+    input logic                         reg_store_host_ram,
+    input logic       [           16:0] reg_store_host_addr,
     input logic                         store_reg_host_done,
+    input logic                         store_upd_coef_rd_gnt,
+    input logic       [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
+    input logic                         upd_store_coef_wr_en,
+    input logic       [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
+    input logic                         ef_store_wr_en,
+    input logic                         fill_coef_wr_en,
 
     // verdicts, which the proofs take as free inputs
     input logic     mon_upd_valid,
@@ -66,12 +75,16 @@ module cwk_vce_formal_sva
   localparam int ENTRIES_MAX = EGR_DEPTH + 1;
   localparam int FLIGHT_MAX = 3;
   localparam int FLIGHT_W = 3;
-  // The progress bounds are those proved at 2 lines and 4 tones. At larger
-  // sizes a wait depends on the source's pacing and on the pass's free read
-  // slots, so there they only catch a commit or host access that never ends.
+  // The commit bound is the one proved at 2 lines and 4 tones. At larger
+  // sizes a commit wait depends on the source's pacing and on the pass's free
+  // read slots, so there it only catches a commit that never ends.
   localparam bit PROOF_SIZE = NUM_LINES <= 2 && MAX_TONES <= 4;
   localparam int COMMIT_BOUND = PROOF_SIZE ? 16 : 4096;
-  localparam int HOST_BOUND = PROOF_SIZE ? 64 : 16384;
+  // A host access waits as the specification allows, and beyond that at most
+  // one cycle for its own RAM access and three for a pass read of its tone
+  // queued behind the canceller's reads.
+  localparam int HOST_SLACK = 1 + COEF_WORDS;
+  localparam int HOST_WATCHDOG = 16384;
   localparam int WAIT_W = PROOF_SIZE ? 8 : 16;
 
   tuser_out_t out_user;
@@ -313,19 +326,99 @@ module cwk_vce_formal_sva
   // ==========================================================================
   logic              host_busy_q;
   logic [WAIT_W-1:0] commit_wait_q;
-  logic [WAIT_W-1:0] host_wait_q;
+  logic [WAIT_W-1:0] host_free_q;
+  logic [      15:0] host_wait_q;
+
+  // host access fields at the request
+  logic              host_write_q;
+  logic              host_ram_q;
+  logic [TONE_W-1:0] host_tone_q;
+  logic              host_taps_q;
+
+  always_ff @(posedge clk) begin
+    if (reg_store_host_req) begin
+      host_write_q <= reg_store_host_write;
+      host_ram_q   <= reg_store_host_ram;
+      host_tone_q  <= reg_store_host_ram ? reg_store_host_addr[GROUP_W+:TONE_W] :
+                                           reg_store_host_addr[COEF_STRIDE_LOG2+:TONE_W];
+      host_taps_q  <= !reg_store_host_addr[TAP_ADDR_W-1];
+    end
+  end
+
+  // pass reads and commits of every tone
+  logic [MAX_TONES-1:0]               pass_read_q;
+  logic [MAX_TONES-1:0]               pass_committed_q;
+  logic [   TONE_W-1:0]               upd_read_tone;
+  logic                               burst_last;
+  logic [   TONE_W-1:0]               burst_tone;
+
+  assign upd_read_tone = upd_store_coef_rd_addr[COEF_ADDR_W-1-:TONE_W];
+  assign burst_last = upd_store_coef_wr_en
+                   && (upd_store_coef_wr_addr[COEF_STRIDE_LOG2-1:0]
+                       == COEF_STRIDE_LOG2'(COEF_WORDS - 1));
+  assign burst_tone = upd_store_coef_wr_addr[COEF_ADDR_W-1-:TONE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_read_q      <= '0;
+      pass_committed_q <= '0;
+    end else begin
+      for (int tone = 0; tone < MAX_TONES; tone++) begin
+        if (!upd_all_pass_active) begin
+          pass_read_q[tone]      <= 1'b0;
+          pass_committed_q[tone] <= 1'b0;
+        end else if (burst_last && (burst_tone == TONE_W'(tone))) begin
+          pass_read_q[tone]      <= 1'b0;
+          pass_committed_q[tone] <= 1'b1;
+        end else if (store_upd_coef_rd_gnt && (upd_read_tone == TONE_W'(tone))) begin
+          pass_read_q[tone] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // waits the specification allows
+  logic host_in_flight;
+  logic host_uncommitted;
+  logic host_slot_taken;
+  logic host_may_wait;
+
+  assign host_in_flight = in_flight(host_tone_q);
+  assign host_uncommitted = host_ram_q ?
+      (upd_all_pass_active && !pass_committed_q[host_tone_q]) :
+      (pass_read_q[host_tone_q] || (store_upd_coef_rd_gnt && (upd_read_tone == host_tone_q)));
+
+  always_comb begin
+    unique case ({host_write_q, host_ram_q})
+      2'b00:   host_slot_taken = canc_store_rd_en;
+      2'b01:   host_slot_taken = ing_store_rd_en;
+      2'b10:   host_slot_taken = upd_store_coef_wr_en || fill_coef_wr_en;
+      default: host_slot_taken = ef_store_wr_en || upd_store_tap_wr_en;
+    endcase
+  end
+
+  assign host_may_wait = host_slot_taken
+                      || (host_write_q && (!host_ram_q || host_taps_q)
+                          && (host_in_flight || host_uncommitted));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_busy_q   <= 1'b0;
       commit_wait_q <= '0;
+      host_free_q   <= '0;
       host_wait_q   <= '0;
     end else begin
       commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
       if (reg_store_host_req || store_reg_host_done) host_busy_q <= reg_store_host_req;
+      if (reg_store_host_req) begin
+        host_free_q <= '0;
+      end else if (host_busy_q && !store_reg_host_done && !host_may_wait
+                   && (host_free_q != '1)) begin
+        host_free_q <= host_free_q + WAIT_W'(1);
+      end
       host_wait_q <= (host_busy_q && !store_reg_host_done && (host_wait_q != '1)) ?
-          host_wait_q + WAIT_W'(1) : '0;
+          host_wait_q + 16'd1 : '0;
     end
   end
 
@@ -333,7 +426,10 @@ module cwk_vce_formal_sva
   assert property (@(posedge clk) disable iff (!rst_n) commit_wait_q <= WAIT_W'(COMMIT_BOUND));
 
   a_progress_host :
-  assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= WAIT_W'(HOST_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) host_free_q <= WAIT_W'(HOST_SLACK));
+
+  a_progress_host_watchdog :
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= 16'(HOST_WATCHDOG));
 
   // No verdict while a pass runs or in the cycle it ends, because a sync
   // symbol whose first result meets a running pass overruns and sends none.
@@ -408,7 +504,16 @@ bind cwk_vce cwk_vce_formal_sva u_formal_sva (
     .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
     .upd_store_pass_done   (upd_store_pass_done),
     .reg_store_host_req    (reg_store_host_req),
+    .reg_store_host_write  (reg_store_host_write),
+    .reg_store_host_ram    (reg_store_host_ram),
+    .reg_store_host_addr   (reg_store_host_addr),
     .store_reg_host_done   (store_reg_host_done),
+    .store_upd_coef_rd_gnt (store_upd_coef_rd_gnt),
+    .upd_store_coef_rd_addr(upd_store_coef_rd_addr),
+    .upd_store_coef_wr_en  (upd_store_coef_wr_en),
+    .upd_store_coef_wr_addr(upd_store_coef_wr_addr),
+    .ef_store_wr_en        (ef_store_wr_en),
+    .fill_coef_wr_en       (u_coef_store.u_host.fill_go),
     .mon_upd_valid         (mon_upd_valid),
     .mon_upd_verdict       (mon_upd_verdict),
     .upd_all_pass_active   (upd_all_pass_active)
