@@ -350,15 +350,12 @@ and has not committed its tone. In the top-level tests the same count is
 asserted with a slack of 1 + W cycles (``a_progress_host``), and a watchdog of
 16,384 cycles catches a host access that never ends.
 
-The progress tasks take the monitor's verdict as a free input and allow it
-only 256 cycles or more after the last cycle of a pass, because back-to-back
-passes can hold a host tap write. Nothing checks that assumption, and the test
-sources do not keep it: at 2 lines and 4 tones they send verdicts 115 to 246
-cycles after a pass (cover_commit_race, l2t4 build). The block-level checker
-asserts only the rule the design itself keeps, no verdict while a pass runs or
-in the cycle it ends (``a_verdict_after_pass_gap``), in every top-level test.
-Within the depth of host_bmc the first pass has not ended, so the spacing does
-not act there. A task that fails, errors or ends undecided fails the formal
+The progress tasks take the monitor's verdict as a free input, allowed in any
+cycle except while a pass runs and in the cycle it ends. That is the rule the
+design keeps, and the block-level checker asserts it in every top-level test
+(``a_verdict_after_pass_gap``), so the proofs assume nothing the tests do not
+check. The first pass can end in cycle 29, so a second pass can start well
+inside the depth of progress_bmc. A task that fails, errors or ends undecided fails the formal
 target. On a machine shared by other jobs epoch_bmc and stream_bmc ran past
 their limit of 300 seconds, and they passed when run alone with a longer
 limit.

@@ -279,11 +279,9 @@ module cwk_vce_formal
   end
 
 `ifdef CWK_VCE_FORMAL_BUSY
-  // The progress tasks take a source whose symbol index steps by one, so
-  // verdicts come a sync period apart, at least 16 symbols of 4 tones of 8
-  // cycles here. The harness keeps a verdict VERDICT_GAP cycles after a pass,
-  // because back-to-back passes hold a host tap write without bound.
-  localparam int VERDICT_GAP = 256;
+  // No verdict while a pass runs or in the cycle it ends. This is the rule
+  // the design keeps, and the block-level checker asserts it in every test.
+  localparam int VERDICT_GAP = 1;
   localparam int GAP_W = $clog2(VERDICT_GAP + 1);
 
   logic [GAP_W-1:0] since_pass_q;
