@@ -337,9 +337,9 @@ the cycle a commit ends, and software can raise TONE_COUNT again after each
 zero fill, so the total wait depends on the source, the pass and software.
 progress_bmc with the former fixed bound of 64 cycles failed at step 72 on
 such a wait of 66 cycles: a flight of the tone, the pass's read and commit of
-it, a new flight that began as the commit ended, two zero fills and two
-commit bursts, and a third flight. Every cycle of that wait is one the
-specification allows. host_bmc therefore tracks the flights, pass reads and
+it, a new flight that began as the commit ended, a zero fill around two
+commit bursts, a third flight and a second zero fill. Every cycle of that
+wait is one the specification allows. host_bmc therefore tracks the flights, pass reads and
 commits of every tone and the slots taken on each RAM port, and counts only
 the cycles in which the access waits for none of these. At most 4 such cycles
 are allowed (``HOST_SLACK``): one for the access itself and three in which the
@@ -348,15 +348,17 @@ of a tone (4G - 1 at G = 1), because the store already holds the write while
 that read is requested. A region 0 tap write may also wait while the pass runs
 and has not committed its tone. In the top-level tests the same count is
 asserted with a slack of 1 + W cycles (``a_progress_host``), and a watchdog of
-16,384 cycles catches a host access that never ends.
+16,384 cycles catches a host access that never ends. A copy of the store
+that also holds a coefficient write for the whole pass, a deliberate test
+fault outside the product, fails host_bmc at step 12.
 
 The progress tasks take the monitor's verdict as a free input, allowed in any
 cycle except while a pass runs and in the cycle it ends. That is the rule the
 design keeps, and the block-level checker asserts it in every top-level test
 (``a_verdict_after_pass_gap``), so the proofs assume nothing the tests do not
 check. The first pass can end in cycle 29, so a second pass can start well
-inside the depth of progress_bmc. A task that fails, errors or ends undecided fails the formal
-target. On a machine shared by other jobs epoch_bmc and stream_bmc ran past
+inside the depth of progress_bmc. A task that fails, errors or ends undecided
+fails the formal target. On a machine shared by other jobs epoch_bmc and stream_bmc ran past
 their limit of 300 seconds, and they passed when run alone with a longer
 limit.
 
