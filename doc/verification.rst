@@ -358,9 +358,12 @@ design keeps, and the block-level checker asserts it in every top-level test
 (``a_verdict_after_pass_gap``), so the proofs assume nothing the tests do not
 check. The first pass can end in cycle 29, so a second pass can start well
 inside the depth of progress_bmc. A task that fails, errors or ends undecided
-fails the formal target. On a machine shared by other jobs epoch_bmc and stream_bmc ran past
-their limit of 300 seconds, and they passed when run alone with a longer
-limit.
+fails the formal target. On a lightly loaded machine every task passed within 92 seconds
+(``make -f formal/top/formal.mk -j 4 formal-top formal-units``), stream_bmc
+the longest and host_bmc taking 41 seconds. At a load average near 20 on 8
+cores stream_bmc once ran past its limit of 300 seconds and passed when run
+again, and host_bmc took 123 seconds. Each further step of host_bmc costs
+more, and depth 47 took 158 seconds on the lightly loaded machine.
 
 7 Mutants
 =========
