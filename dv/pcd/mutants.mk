@@ -12,7 +12,7 @@ PCD_MUT_CFG    ?= t64
 PCD_MUT_SIM    ?= simulator
 PCD_MUT_SEED   ?= 1
 PCD_MUT_LIST   := dv/pcd/tests/tests.txt
-PCD_MUT_LOGS   := build/pcd-dv/logs
+PCD_MUT_LOGS   := build/pcd/logs
 PCD_MUT_ERRORS := %Error|^ERROR|Assertion failed|TEST FAILED
 
 # unit tests first, then every other test of the list on that build
@@ -30,7 +30,7 @@ PCD_MUT_OTHER  := $(filter-out $(PCD_MUT_LISTED),$(PCD_MUT_TESTS))
 # 1 when a test failed (a kill), 125 when a test ended without a verdict or
 # left no log (no kill). make itself exits 2 on any failure, so the row's
 # command exits with the status read back from the file.
-PCD_MUT_STATUS     := build/pcd-mut/status
+PCD_MUT_STATUS     := build/pcd/mutant_status
 PCD_MUT_NO_VERDICT := 125
 
 # ----------------------------------------------------------------------------
@@ -64,7 +64,7 @@ pcd-mut-top:
 # ----------------------------------------------------------------------------
 # The testbench's make fails on any test without its pass line, so the logs
 # are read again here for a verdict.
-PCD_MUT_FB_BUILD  := build/pcd-fb-dv
+PCD_MUT_FB_BUILD  := build/pcd/unit/feedback_mutant
 PCD_MUT_FB_ERRORS := ^FAIL|ERROR|rror
 
 pcd-mut-fb:
