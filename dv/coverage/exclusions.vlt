@@ -11,7 +11,7 @@
 // LOW_MAPPED and LOW_READ_ONLY call, so it runs at elaboration and never in
 // simulation.
 // text: function automatic logic [LOW_WORDS-1:0] low_map
-coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 284-328
+coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 287-331
 
 // Ops above UNMASK are refused with PSLVERR by the register unit and never
 // reach the line controller (checker assertion a_cmd_op_known), so the
