@@ -274,15 +274,14 @@ instance, so it has no coverage points and needs no exclusion.
 5.3 Results
 -----------
 
-The figures below come from the last run that counted statement blocks with
-the former merge script. The lcov records of ``verilator_coverage`` count
-source lines, and they have not yet been measured to the end. That run
-merged all 91 Verilator runs of the test list, the two known failures of join_strong included. Lines and branches are
-99.0 % (480 of 485) and 99.6 % (793 of 796) of rtl/ against the limit of
-90 %, and 85 of the 86 cover points were hit. The point never hit is
-c_meet_commit_race_first_beat, which is listed in the known-issues list, so
-the target passed. The per-file figures are written to ``summary.txt`` in the
-target's build folder.
+``make coverage`` merged 96 Verilator runs of the test list with
+``verilator_coverage``, the known failures of join_strong and join_impulse
+included, and counted source lines and branches of the canceller's RTL.
+Lines are 99.1 % (1,032 of 1,041) and branches 99.7 % (885 of 888) against
+the limit of 90 %, and all 86 cover points were hit. The run that measured
+them left out the 8-line sync_overrun run, which had not yet been listed as a
+known failure. The precoder's RTL is not measured (see the known-issues
+list).
 
 6 Formal Proofs
 ===============
@@ -385,16 +384,13 @@ other checks. No row is waived.
 8 Not Yet Covered
 =================
 
-The cover point c_meet_commit_race_first_beat now watches a commit request
-that is taken as pending in the cycle its tone's first beat passes the
-checks. The earlier form, a pending commit in the cycle of that flight start,
-cannot happen, because a pending commit holds the beat at the ingress. The
-point was hit in all four arrival phases of cover_commit_race in the 2-line,
-4-tone coverage build (one run of that test, not ``make coverage``), and the
-full coverage run has not been repeated since, so the figures of Section 5.3
-are those of the earlier run. The line and branch points never hit are
-listed by ``make coverage`` in ``missed.txt`` in its build folder (5 lines
-and 3 branches in the last run).
+The cover point c_meet_commit_race_first_beat watches a commit request that
+is taken as pending in the cycle its tone's first beat passes the checks. The
+earlier form, a pending commit in the cycle of that flight start, cannot
+happen, because a pending commit holds the beat at the ingress. It is hit in
+all four arrival phases of cover_commit_race. The line and branch points
+never hit are marked in the annotated sources that ``make coverage`` leaves in
+its build folder (9 lines and 3 branches in the last run).
 
 9 Per-Landing Run
 =================
@@ -416,28 +412,30 @@ to ``TEST_ENTRIES`` (as id:log), and its Verilator runs to ``COV_ENTRIES``,
 with their coverage files in the coverage data folder.
 
 The aims are 30 minutes on 8 cores and 90 minutes on 2 cores, and a landing
-may take 120 minutes. The times below were taken on this machine while other
-builds shared it, at a load average of 20 to 37 on its 8 cores, so each
-compile got a fraction of a core. They are upper bounds and do not settle the
-aims. The run on 2 cores has not been made.
+may take 120 minutes. Two whole runs of ``.ci/run`` were timed on this
+machine, each in a fresh clone with an empty HOME, and each with the other
+run or other work beside it, so both are upper bounds. Neither run meets its
+aim.
 
-.. table:: Per-landing run times on 8 shared cores
+.. table:: Whole per-landing run times
 
-   ==================  ================================  ================================
-   Part                Parts one after another           One make over every part
-   ==================  ================================  ================================
-   lint                13 s                              done 50 s after the start
-   elab                under 1 s                         done 4 s after the start
-   mutants             2,403 s, failed with 7 rows at    started at 44 min, after the
-                       the 900 s wall-clock limit        builds
-   test                stopped at 1,900 s with no        builds done at 34 to 44 min,
-                       top-level build started           runs started at 44 min
-   formal, coverage    not reached                       started at 44 min, after the
-                                                         builds
-   ==================  ================================  ================================
+   ====================  ====================  ==========  =====================================
+   Cores                 Tree                  Time        Beside it
+   ====================  ====================  ==========  =====================================
+   6 of 8 (taskset 0-5)  final but for two     2,499 s     the 2-core run below on the other
+                         known-issues lines                two cores for its first 20 minutes
+   2 of 8 (taskset 6,7)  earlier, with the     5,466 s     other work on the remaining cores
+                         precoder's mutant
+                         rows failing at once
+   ====================  ====================  ==========  =====================================
 
-Neither run was taken to its end, so the whole time of ``.ci/run`` is not
-stated here. The four testbench builds ran side by side and took 34 minutes
-(2 lines and 4 tones) to 44 minutes (default build), against under a minute
-for Verilator to write each build's C++. Their one large C++ file each is the
-critical path.
+In the 6-core run every part passed except ``make test``, which failed only on
+the 8-line sync_overrun run, listed as a known failure after that run began.
+The testbench builds took the first 17 to 20 minutes, and the default build's
+long tests and the precoder's whole-block contract check (about 8 minutes)
+took the rest. In the 2-core run the precoder's 30 mutant rows read their test
+logs from a wrong folder and ended at once without a verdict, so a 2-core run
+of the final tree takes longer than the figure above, which already misses
+the aim. Each build holds one large C++ file, the function of the testbench's
+test process with every test task in line, which Verilator cannot split, and
+it is the longest job of the run.
