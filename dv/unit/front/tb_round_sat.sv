@@ -31,6 +31,31 @@ module tb_round_sat;
       .saturated(saturated)
   );
 
+  // An output wider than any sum selects the branch without saturation.
+  localparam int NARROW_IN_W = 8;
+  localparam int NARROW_SHIFT_W = 3;
+  localparam int NARROW_ADD_W = 4;
+  localparam int NARROW_OUT_W = 12;
+
+  logic signed [   NARROW_IN_W-1:0] narrow_value;
+  logic        [NARROW_SHIFT_W-1:0] narrow_shift;
+  logic signed [  NARROW_ADD_W-1:0] narrow_addend;
+  logic signed [  NARROW_OUT_W-1:0] narrow_result;
+  logic                             narrow_saturated;
+
+  cwk_round_sat #(
+      .IN_W   (NARROW_IN_W),
+      .SHIFT_W(NARROW_SHIFT_W),
+      .ADD_W  (NARROW_ADD_W),
+      .OUT_W  (NARROW_OUT_W)
+  ) u_round_narrow (
+      .value    (narrow_value),
+      .shift    (narrow_shift),
+      .addend   (narrow_addend),
+      .result   (narrow_result),
+      .saturated(narrow_saturated)
+  );
+
   logic               clk;
   logic signed [15:0] a_re;
   logic signed [15:0] a_im;
@@ -137,6 +162,32 @@ module tb_round_sat;
     if (result != -2) begin
       errors++;
       $error("tie -6/4 gave %0d", result);
+    end
+
+    // no saturation branch: every input
+    for (int v = -(1 << (NARROW_IN_W - 1)); v < (1 << (NARROW_IN_W - 1)); v++) begin
+      for (int n = 0; n < (1 << NARROW_SHIFT_W); n++) begin
+        for (int a = -(1 << (NARROW_ADD_W - 1)); a < (1 << (NARROW_ADD_W - 1)); a++) begin
+          narrow_value  = NARROW_IN_W'(v);
+          narrow_shift  = NARROW_SHIFT_W'(n);
+          narrow_addend = NARROW_ADD_W'(a);
+          #1;
+          expected = ref_round(longint'(v), n) + longint'(a);
+          if (longint'(narrow_result) != expected || narrow_saturated) begin
+            errors++;
+            if (errors < 10)
+              $error(
+                  "narrow round_sat v=%0d n=%0d a=%0d: got %0d sat %0b, want %0d",
+                  v,
+                  n,
+                  a,
+                  narrow_result,
+                  narrow_saturated,
+                  expected
+              );
+          end
+        end
+      end
     end
 
     // multiplier: latency two, exact parts
