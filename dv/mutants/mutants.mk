@@ -20,23 +20,50 @@ $(MUTANT_DIR)/%.verdict: FORCE
 	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
 	grep -h "^mutant " $@ || echo "mutant $* ended without a verdict"
 
-# Every line of dv/mutants/equivalent.tsv is a proof of its own, named by its
-# line number, and must prove its row again.
+# ----------------------------------------------------------------------------
+# Equivalence proofs of surviving rows
+# ----------------------------------------------------------------------------
+# Every line of dv/mutants/equivalent.tsv names a proof target of its own,
+# mutant-equiv-ROW-TASK, which runs task TASK of dv/mutants/equiv/rowROW.sby
+# on the row applied to a copy of its file. The target fails unless the
+# task passes, so a counterexample, an error or a time-out all fail it.
 MUTANT_EQUIV_FILE    := dv/mutants/equivalent.tsv
-MUTANT_EQUIV_LINES   := $(shell awk -F'\t' '!/^\#/ && NF >= 3 {print NR}' $(MUTANT_EQUIV_FILE))
-MUTANT_EQUIV_TARGETS := $(MUTANT_EQUIV_LINES:%=mutant-equiv-%)
+MUTANT_EQUIV_DIR     := $(MUTANT_DIR)/equiv
+MUTANT_EQUIV_SOURCES := dv/mutants/equiv
+MUTANT_EQUIV_PROOFS  := $(shell awk -F'\t' '!/^\#/ && NF >= 3 {print $$2}' $(MUTANT_EQUIV_FILE))
+MUTANT_EQUIV_CONTROLS := $(addprefix mutant-equiv-control-,16 24 58)
+MUTANT_EQUIV_TARGETS  := $(MUTANT_EQUIV_PROOFS) $(MUTANT_EQUIV_CONTROLS)
 
 .PHONY: $(MUTANT_EQUIV_TARGETS)
 
 mutant-equiv: $(MUTANT_EQUIV_TARGETS)
 
-$(MUTANT_EQUIV_TARGETS): mutant-equiv-%:
-	@mkdir -p $(MUTANT_DIR)
-	@command=$$(awk -F'\t' 'NR == $* {print $$2}' $(MUTANT_EQUIV_FILE)); \
-	row=$$(awk -F'\t' 'NR == $* {print $$1}' $(MUTANT_EQUIV_FILE)); \
-	if bash -c "$$command" > $(MUTANT_DIR)/equiv_$*.log 2>&1; then \
-	  echo "mutant $$row equivalence proved ($(MUTANT_EQUIV_FILE) line $*)"; \
+# The sby files name their sources relative to their own folder.
+$(MUTANT_EQUIV_PROOFS): mutant-equiv-%:
+	@row=$(word 1,$(subst -, ,$*)); task=$(patsubst $(word 1,$(subst -, ,$*))-%,%,$*); \
+	work=$(abspath $(MUTANT_EQUIV_DIR))/row$${row}_$$task; \
+	mkdir -p $(MUTANT_EQUIV_DIR); \
+	python3 scripts/mutant_apply.py $$row $(MUTANT_EQUIV_DIR)/src/$$row || exit 1; \
+	if (cd $(MUTANT_EQUIV_SOURCES) && sby -f -d $$work row$$row.sby $$task) \
+	     > $(MUTANT_EQUIV_DIR)/row$${row}_$$task.log 2>&1 \
+	   && grep -q "^PASS" $$work/status; then \
+	  echo "mutant $$row equivalence proved ($$task)"; \
 	else \
-	  echo "mutant $$row equivalence NOT PROVED ($(MUTANT_EQUIV_FILE) line $*)"; \
-	  tail -5 $(MUTANT_DIR)/equiv_$*.log; exit 1; \
+	  echo "mutant $$row equivalence NOT PROVED ($$task)"; \
+	  tail -5 $(MUTANT_EQUIV_DIR)/row$${row}_$$task.log; exit 1; \
+	fi
+
+# The same flow must find the difference of a row that its test kills, and
+# passes only on a counterexample.
+$(MUTANT_EQUIV_CONTROLS): mutant-equiv-control-%:
+	@work=$(abspath $(MUTANT_EQUIV_DIR))/control_$*; \
+	mkdir -p $(MUTANT_EQUIV_DIR); \
+	python3 scripts/mutant_apply.py $* $(MUTANT_EQUIV_DIR)/src/$* || exit 1; \
+	if (cd $(MUTANT_EQUIV_SOURCES) && sby -f -d $$work control.sby row$*) \
+	     > $(MUTANT_EQUIV_DIR)/control_$*.log 2>&1 \
+	   && grep -q "^FAIL" $$work/status; then \
+	  echo "mutant $* difference found by the equivalence flow"; \
+	else \
+	  echo "mutant $* difference MISSED by the equivalence flow"; \
+	  tail -5 $(MUTANT_EQUIV_DIR)/control_$*.log; exit 1; \
 	fi

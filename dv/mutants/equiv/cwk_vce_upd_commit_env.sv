@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Results reach the commit unit only after the pass that produced them has
-// started, so a result before the first start after reset is assumed away.
+// started, so a result before the first start after reset is masked here.
+// The contract tasks of row22.sby prove that order on the whole block.
 module cwk_vce_upd_commit_env
   import cwk_vce_pkg::*;
 (
@@ -39,6 +40,7 @@ module cwk_vce_upd_commit_env
   // Pass started since reset
   // ==========================================================================
   logic started_q;
+  logic result_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,18 +50,14 @@ module cwk_vce_upd_commit_env
     end
   end
 
-  always_comb begin
-    if (rst_n) begin
-      assume (started_q || ctl_cmt_start || !lms_cmt_valid);
-    end
-  end
+  assign result_valid = lms_cmt_valid && (started_q || ctl_cmt_start);
 
   cwk_vce_upd_commit u_commit (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctl_cmt_start         (ctl_cmt_start),
       .ctl_cmt_tone_count    (ctl_cmt_tone_count),
-      .lms_cmt_valid         (lms_cmt_valid),
+      .lms_cmt_valid         (result_valid),
       .lms_cmt_slot          (lms_cmt_slot),
       .lms_cmt_word_index    (lms_cmt_word_index),
       .lms_cmt_last          (lms_cmt_last),
