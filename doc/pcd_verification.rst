@@ -282,6 +282,48 @@ as listed.
         off by one LSB
    ===  =======================================  ==============  =============================================
 
+5.1 Mutant Rows
+---------------
+
+The precoder's 30 rows of the mutant table (rows 33 to 62) are deliberate
+test faults as well, applied by ``make mutants`` to a copy of the tree and
+run against the tests named for their unit (``dv/mutants/unit_tests.tsv``).
+Rows 48 and 60 survived their tests and are proved equivalent to the design by
+SymbiYosys, on a miter that Yosys's own ``miter -equiv`` command builds from
+the unit and from a copy with the row applied, in the way the canceller's
+Verification Plan describes in Section 7.2 (``dv/mutants/equiv``). Row 53 is
+waived with its reason in ``dv/mutants/waivers.tsv``: it writes a staging RAM
+word during reset, which by the argument given there a packet overwrites before the buffer can
+commit, but the miter requires both copies to write their memories alike.
+
+Row 48 widens the select of a feedforward lane's output beat from more than
+one beat to one beat or more. Only the 2-line build has a single beat, so the
+row is proved there, once for each of the four lanes, because the lane number
+enters the pair that the select shifts. The row changes no register, so every
+register is cut and the miter is combinational. Row 60 sets the reset value
+of the APB error flag, which is read only while the response is valid, and is
+proved in every build of the register unit with the response registers kept
+(error, write, host command select and response valid). The same flow finds
+the difference of row 58, which its test kills, with those registers kept
+(``mutant-equiv-control-58``). Each proof is a make target of its own, fails
+unless its task passes, and is listed below with the time that sby reported,
+with at most two targets at a time at a load average of 17 to 27 on 8 cores.
+
+.. table:: Equivalence proofs of the precoder's rows
+
+   ===  ===========================  ================  ===================  =========  ====
+   Row  Proof (make target)          Tool              Build                Depth      Time
+   ===  ===========================  ================  ===================  =========  ====
+   48   ``mutant-equiv-48-lane0``    SymbiYosys, PDR   2 lines, lane 0      unbounded  2 s
+   48   ``mutant-equiv-48-lane1``    SymbiYosys, PDR   2 lines, lane 1      unbounded  1 s
+   48   ``mutant-equiv-48-lane2``    SymbiYosys, PDR   2 lines, lane 2      unbounded  1 s
+   48   ``mutant-equiv-48-lane3``    SymbiYosys, PDR   2 lines, lane 3      unbounded  1 s
+   60   ``mutant-equiv-60-l2t4``     SymbiYosys, PDR   2 lines, 4 tones     unbounded  9 s
+   60   ``mutant-equiv-60-l8``       SymbiYosys, PDR   8 lines              unbounded  10 s
+   60   ``mutant-equiv-60-t64``      SymbiYosys, PDR   16 lines, 64 tones   unbounded  12 s
+   60   ``mutant-equiv-60-default``  SymbiYosys, PDR   16 lines             unbounded  11 s
+   ===  ===========================  ================  ===================  =========  ====
+
 6 Running
 =========
 
@@ -388,7 +430,7 @@ The items below were not run, or are covered only in part, at the time of
 this document.
 
 - Line and branch coverage of the precoder's RTL is not measured, and the
-  precoder has no cover points and no planted-fault (mutant) rows yet.
+  precoder has no cover points.
 - The formal proofs of the precoder are not part of the runs listed here.
 - Three cases of the table of requests that meet (Section 11 of the
   specification) have no directed test: an event raised in the cycle its

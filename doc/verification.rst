@@ -367,19 +367,104 @@ more, and depth 47 took 158 seconds on the lightly loaded machine.
 7 Mutants
 =========
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults, drawn
-with ``shuf`` across the units, half in control logic, each with its old text,
-new text and unit. These are deliberate test faults and never enter the
-product. ``make mutants`` applies each to a copy of the tree and runs its
-unit's test, or the test named for the row where the unit test cannot see it
-(``dv/mutants/row_tests.tsv``). Rows 25 and 26 left the table when the line
-controller was rewritten and their lines were gone, and rows 31 and 32 were
-drawn in their place. In the last run of ``make mutants`` 26 rows were killed
-by their tests and four survived. The four (rows 4, 22, 23 and 30) are proved
-equivalent to the design by SymbiYosys miters listed in
-``dv/mutants/equivalent.tsv``, which ``make mutants`` proves again. Every row
-and every proof is a make target of its own, so they run side by side with the
-other checks. No row is waived.
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults of the
+canceller, drawn with ``shuf`` across the units, half in control logic, each
+with its old text, new text and unit. These are deliberate test faults and
+never enter the product. ``make mutants`` applies each to a copy of the tree
+and runs its unit's test, or the test named for the row where the unit test
+cannot see it (``dv/mutants/row_tests.tsv``). Rows 25 and 26 left the table
+when the line controller was rewritten and their lines were gone, and rows 31
+and 32 were drawn in their place. In the last full run of ``make mutants`` 26
+rows were killed by their tests and four survived (rows 4, 22, 23 and 30).
+Row 4 now has a test that kills it, and rows 22, 23 and 30 are proved
+equivalent to the design. No row is waived.
+
+7.1 Row 4
+---------
+
+Row 4 sets the saturation flag in the branch of the rounding primitive that
+has no saturation. That branch is elaborated only where the output is wider
+than any sum, and no instance in either block has such widths, so no build
+elaborates the line. The primitive testbench (``tb_round_sat``) therefore also
+instantiates the primitive at widths that select the branch (8-bit value,
+4-bit addend, 12-bit output) and checks every input against its reference
+rounding. The row's test is that testbench
+(``make -f dv/unit/front/front.mk front-primitives-test``), and it kills the
+row in the mutated copy (``python3 scripts/mutants.py run --ids 4``).
+
+7.2 Equivalence Proofs
+----------------------
+
+Rows 22, 23 and 30 change a reset value, so their lines elaborate differently
+in every build. Each is proved by SymbiYosys on a miter that Yosys's own
+``miter -equiv`` command builds from the design and from a copy of the unit
+with the row applied, in every build size: 2 lines and 4 tones, 8 lines, and
+16 lines. The minimal build leaves out joining and FEQ tracking. Of the
+units here only the store's host client (row 30) and the updater around the
+commit unit (row 22's contract) change with them, so those have a task for
+the minimal build as well. The sby files and their harnesses are in
+``dv/mutants/equiv``.
+
+Both copies are flattened and their memories mapped to registers. Every
+register is then cut into an input, which both copies share, and outputs for
+its next value, clock, reset and reset value, which the miter compares like
+ports. Only the registers that a row's sby file keeps stay whole: the one the
+row changes and those its difference passes through before it is masked. The
+cut starts both copies from equal contents and never hides a difference,
+because both read the same value and the miter compares what each would
+store, but a cut too many can make a proof fail. The kept registers all have
+a reset, which is assumed in the first cycle (``cwk_equiv_reset``). PDR then
+proves that no compared output ever differs. Its result holds in every cycle
+after that reset, so it has no depth.
+
+Row 22 sets the reset value of the commit unit's busy flag, which only an
+update result that arrives before the first pass start after reset could
+show. The miter takes the commit unit behind an input mask that drops such a
+result (``cwk_vce_upd_commit_env``), with the commit buffer compared at its
+pins, and every register of the unit kept. Without the mask the 8-line
+miter fails at step 3 (run once by hand). The contract tasks prove on the
+whole block that no result arrives before that start, with multiplier
+outputs and the monitor's verdict and valid as free inputs, which only widens
+the behaviour covered. Row 23 keeps the impulse gate's stage 1 registers
+(``valid_v1``, ``restart_v1`` and ``qualify_v1``). Row 30's write flag is read
+only by the store's host client, so its miter joins the register host window
+to that client (``cwk_vce_host_path``) and keeps the window's request, write
+and busy flags and the client's state.
+
+Each proof below is a make target of its own and fails unless the sby task
+passes, so a counterexample, an error, a time-out (1,800 seconds) or an
+undecided proof fails it. ``dv/mutants/equivalent.tsv`` lists the targets,
+and ``make mutants`` runs them all. Three more targets run the same flow on
+rows that their tests kill and pass only when PDR finds the difference:
+``mutant-equiv-control-16`` on the reset value of the store's host done flag
+with every register that has a reset kept, and ``mutant-equiv-control-24``
+and ``mutant-equiv-control-58`` with the kept registers of rows 23 and 60.
+The times are those that sby reported, and that of row 4 is its test's wall
+time, with at most two targets at a time at a load average of 17 to 27 on 8
+cores.
+
+.. table:: Equivalence proofs of the canceller's rows
+
+   ===  =====================================  ================  ================  =========  ====
+   Row  Check (make target)                    Tool              Build             Depth      Time
+   ===  =====================================  ================  ================  =========  ====
+   4    ``-f dv/unit/front/front.mk``          Verilator test    12-bit output of  kills it   32 s
+        ``front-primitives-test``                                the primitive
+   22   ``mutant-equiv-22-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  2 s
+   22   ``mutant-equiv-22-l8``                 SymbiYosys, PDR   8 lines           unbounded  8 s
+   22   ``mutant-equiv-22-default``            SymbiYosys, PDR   16 lines          unbounded  9 s
+   22   ``mutant-equiv-22-contract_l2t4``      SymbiYosys, PDR   2 lines, 4 tones  unbounded  70 s
+   22   ``mutant-equiv-22-contract_l8``        SymbiYosys, PDR   8 lines           unbounded  298 s
+   22   ``mutant-equiv-22-contract_default``   SymbiYosys, PDR   16 lines          unbounded  324 s
+   22   ``mutant-equiv-22-contract_min``       SymbiYosys, PDR   minimal build     unbounded  376 s
+   23   ``mutant-equiv-23-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  4 s
+   23   ``mutant-equiv-23-l8``                 SymbiYosys, PDR   8 lines           unbounded  24 s
+   23   ``mutant-equiv-23-default``            SymbiYosys, PDR   16 lines          unbounded  59 s
+   30   ``mutant-equiv-30-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  6 s
+   30   ``mutant-equiv-30-l8``                 SymbiYosys, PDR   8 lines           unbounded  5 s
+   30   ``mutant-equiv-30-default``            SymbiYosys, PDR   16 lines          unbounded  7 s
+   30   ``mutant-equiv-30-min``                SymbiYosys, PDR   minimal build     unbounded  4 s
+   ===  =====================================  ================  ================  =========  ====
 
 8 Not Yet Covered
 =================
