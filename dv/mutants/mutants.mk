@@ -29,10 +29,10 @@ $(MUTANT_DIR)/%.verdict: FORCE
 # task passes, so a counterexample, an error or a time-out all fail it. The
 # copy is written afresh, so an sby file that names another file than the
 # row's finds none and fails.
-MUTANT_EQUIV_FILE    := dv/mutants/equivalent.tsv
-MUTANT_EQUIV_DIR     := $(MUTANT_DIR)/equiv
-MUTANT_EQUIV_SOURCES := dv/mutants/equiv
-MUTANT_EQUIV_PROOFS  := $(shell awk -F'\t' '!/^\#/ && NF >= 3 {print $$2}' $(MUTANT_EQUIV_FILE))
+MUTANT_EQUIV_FILE     := dv/mutants/equivalent.tsv
+MUTANT_EQUIV_DIR      := $(MUTANT_DIR)/equiv
+MUTANT_EQUIV_SOURCES  := dv/mutants/equiv
+MUTANT_EQUIV_PROOFS   := $(shell awk -F'\t' '!/^\#/ && NF >= 3 {print $$2}' $(MUTANT_EQUIV_FILE))
 MUTANT_EQUIV_CONTROLS := $(addprefix mutant-equiv-control-,16 24 58)
 MUTANT_EQUIV_TARGETS  := $(MUTANT_EQUIV_PROOFS) $(MUTANT_EQUIV_CONTROLS)
 
