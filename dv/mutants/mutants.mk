@@ -26,9 +26,7 @@ $(MUTANT_DIR)/%.verdict: FORCE
 # Every line of dv/mutants/equivalent.tsv names a proof target of its own,
 # mutant-equiv-ROW-TASK, which runs task TASK of dv/mutants/equiv/rowROW.sby
 # on the row applied to a copy of its file. The target fails unless the
-# task passes, so a counterexample, an error or a time-out all fail it. The
-# copy is written afresh, so an sby file that names another file than the
-# row's finds none and fails.
+# task passes, so a counterexample, an error or a time-out all fail it.
 MUTANT_EQUIV_FILE     := dv/mutants/equivalent.tsv
 MUTANT_EQUIV_DIR      := $(MUTANT_DIR)/equiv
 MUTANT_EQUIV_SOURCES  := dv/mutants/equiv
@@ -40,13 +38,19 @@ MUTANT_EQUIV_TARGETS  := $(MUTANT_EQUIV_PROOFS) $(MUTANT_EQUIV_CONTROLS)
 
 mutant-equiv: $(MUTANT_EQUIV_TARGETS)
 
+# The row's file is written beside the task's own name and then moved into
+# place, so tasks of one row that run at once never read a part-written copy.
+mutant_equiv_copy = tmp=$(MUTANT_EQUIV_DIR)/src/$(1).$(2); rm -rf $$tmp; \
+	python3 scripts/mutant_apply.py $(1) $$tmp && file=$$(cd $$tmp && find . -type f) \
+	&& mkdir -p $(MUTANT_EQUIV_DIR)/src/$(1)/$$(dirname $$file) \
+	&& mv $$tmp/$$file $(MUTANT_EQUIV_DIR)/src/$(1)/$$file && rm -rf $$tmp
+
 # The sby files name their sources relative to their own folder.
 $(MUTANT_EQUIV_PROOFS): mutant-equiv-%:
 	@row=$(word 1,$(subst -, ,$*)); task=$(patsubst $(word 1,$(subst -, ,$*))-%,%,$*); \
 	work=$(abspath $(MUTANT_EQUIV_DIR))/row$${row}_$$task; \
 	mkdir -p $(MUTANT_EQUIV_DIR); \
-	rm -rf $(MUTANT_EQUIV_DIR)/src/$$row; \
-	python3 scripts/mutant_apply.py $$row $(MUTANT_EQUIV_DIR)/src/$$row || exit 1; \
+	$(call mutant_equiv_copy,$$row,$$task) || exit 1; \
 	if (cd $(MUTANT_EQUIV_SOURCES) && sby -f -d $$work row$$row.sby $$task) \
 	     > $(MUTANT_EQUIV_DIR)/row$${row}_$$task.log 2>&1 \
 	   && grep -q "^PASS" $$work/status; then \
@@ -61,8 +65,7 @@ $(MUTANT_EQUIV_PROOFS): mutant-equiv-%:
 $(MUTANT_EQUIV_CONTROLS): mutant-equiv-control-%:
 	@work=$(abspath $(MUTANT_EQUIV_DIR))/control_$*; \
 	mkdir -p $(MUTANT_EQUIV_DIR); \
-	rm -rf $(MUTANT_EQUIV_DIR)/src/$*; \
-	python3 scripts/mutant_apply.py $* $(MUTANT_EQUIV_DIR)/src/$* || exit 1; \
+	$(call mutant_equiv_copy,$*,control) || exit 1; \
 	if (cd $(MUTANT_EQUIV_SOURCES) && sby -f -d $$work control.sby row$*) \
 	     > $(MUTANT_EQUIV_DIR)/control_$*.log 2>&1 \
 	   && grep -q "^FAIL" $$work/status; then \

@@ -22,7 +22,7 @@ abc pdr
 [script]
 row16: read_slang -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_vce_host_path rtl/cwk_vce_store_host.sv rtl/cwk_vce_pkg.sv rtl/cwk_vce_regs_host.sv cwk_vce_host_path.sv cwk_equiv_reset.sv --top cwk_vce_host_path
 row24: read_slang -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_vce_mon_gate rtl/cwk_vce_pkg.sv rtl/cwk_vce_mon_gate.sv cwk_equiv_reset.sv --top cwk_vce_mon_gate
-row58: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+row58: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
 proc
 flatten
 row16: select -set kept t:$aldff
@@ -31,7 +31,7 @@ row58: select -set kept w:error_q w:response_valid_q w:write_q w:sel_host_cmd_q 
 script equiv_gold.ys
 row16: read_slang -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_vce_host_path mutant.sv rtl/cwk_vce_pkg.sv rtl/cwk_vce_regs_host.sv cwk_vce_host_path.sv cwk_equiv_reset.sv --top cwk_vce_host_path
 row24: read_slang -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_vce_mon_gate rtl/cwk_vce_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_vce_mon_gate
-row58: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+row58: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
 proc
 flatten
 row16: select -set kept t:$aldff

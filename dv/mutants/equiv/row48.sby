@@ -5,6 +5,7 @@
 # which is the 2-line build. Every lane is a task of its own, because the
 # lane number enters the pair that the select shifts. The row changes no
 # register, so every register output is cut and the miter is combinational.
+# Submodules such as the multiplier are found by name in rtl/.
 
 [tasks]
 lane0
@@ -20,18 +21,18 @@ timeout 1800
 abc pdr
 
 [script]
-lane0: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=0 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane1: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=1 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane2: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=2 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane3: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=3 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane0: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=0 -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane1: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=1 -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane2: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=2 -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane3: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=3 -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_feedforward_lane.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
 proc
 flatten
 select -set kept c:*equiv_reset*
 script equiv_gold.ys
-lane0: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=0 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane1: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=1 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane2: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=2 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
-lane3: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=3 rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane0: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=0 -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane1: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=1 -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane2: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=2 -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
+lane3: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_feedforward_lane -G LANE=3 -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_feedforward_lane
 proc
 flatten
 select -set kept c:*equiv_reset*

@@ -19,18 +19,18 @@ timeout 1800
 abc pdr
 
 [script]
-l2t4: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-l8: read_slang -D CWK_PCD_NUM_LINES=8 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-t64: read_slang -D CWK_PCD_MAX_TONES=64 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-default: read_slang -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+l2t4: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+l8: read_slang -D CWK_PCD_NUM_LINES=8 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+t64: read_slang -D CWK_PCD_MAX_TONES=64 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+default: read_slang -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs.sv cwk_equiv_reset.sv --top cwk_pcd_regs
 proc
 flatten
 select -set kept w:error_q w:response_valid_q w:write_q w:sel_host_cmd_q %u %u %u %ci1
 script equiv_gold.ys
-l2t4: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-l8: read_slang -D CWK_PCD_NUM_LINES=8 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-t64: read_slang -D CWK_PCD_MAX_TONES=64 -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
-default: read_slang -D CWK_EQUIV_TOP=cwk_pcd_regs rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_regs_counters.sv rtl/cwk_pcd_regs_host.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+l2t4: read_slang -D CWK_PCD_NUM_LINES=2 -D CWK_PCD_MAX_TONES=4 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+l8: read_slang -D CWK_PCD_NUM_LINES=8 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+t64: read_slang -D CWK_PCD_MAX_TONES=64 -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
+default: read_slang -D CWK_EQUIV_TOP=cwk_pcd_regs -y rtl rtl/cwk_pcd_pkg.sv mutant.sv cwk_equiv_reset.sv --top cwk_pcd_regs
 proc
 flatten
 select -set kept w:error_q w:response_valid_q w:write_q w:sel_host_cmd_q %u %u %u %ci1
