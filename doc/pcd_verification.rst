@@ -306,8 +306,8 @@ proved in every build of the register unit with the response registers kept
 (error, write, host command select and response valid). The same flow finds
 the difference of row 58, which its test kills, with those registers kept
 (``mutant-equiv-control-58``). Each proof is a make target of its own, fails
-unless its task passes, and is listed below with the time that sby reported,
-with at most two targets at a time at a load average of 17 to 27 on 8 cores.
+unless its task passes, and is listed below with the time that sby reported
+in one run of ``make -j2 mutant-equiv`` at a load average near 22 on 8 cores.
 
 .. table:: Equivalence proofs of the precoder's rows
 
@@ -315,13 +315,13 @@ with at most two targets at a time at a load average of 17 to 27 on 8 cores.
    Row  Proof (make target)          Tool              Build                Depth      Time
    ===  ===========================  ================  ===================  =========  ====
    48   ``mutant-equiv-48-lane0``    SymbiYosys, PDR   2 lines, lane 0      unbounded  2 s
-   48   ``mutant-equiv-48-lane1``    SymbiYosys, PDR   2 lines, lane 1      unbounded  1 s
-   48   ``mutant-equiv-48-lane2``    SymbiYosys, PDR   2 lines, lane 2      unbounded  1 s
+   48   ``mutant-equiv-48-lane1``    SymbiYosys, PDR   2 lines, lane 1      unbounded  2 s
+   48   ``mutant-equiv-48-lane2``    SymbiYosys, PDR   2 lines, lane 2      unbounded  2 s
    48   ``mutant-equiv-48-lane3``    SymbiYosys, PDR   2 lines, lane 3      unbounded  1 s
-   60   ``mutant-equiv-60-l2t4``     SymbiYosys, PDR   2 lines, 4 tones     unbounded  9 s
-   60   ``mutant-equiv-60-l8``       SymbiYosys, PDR   8 lines              unbounded  10 s
-   60   ``mutant-equiv-60-t64``      SymbiYosys, PDR   16 lines, 64 tones   unbounded  12 s
-   60   ``mutant-equiv-60-default``  SymbiYosys, PDR   16 lines             unbounded  11 s
+   60   ``mutant-equiv-60-l2t4``     SymbiYosys, PDR   2 lines, 4 tones     unbounded  11 s
+   60   ``mutant-equiv-60-l8``       SymbiYosys, PDR   8 lines              unbounded  13 s
+   60   ``mutant-equiv-60-t64``      SymbiYosys, PDR   16 lines, 64 tones   unbounded  14 s
+   60   ``mutant-equiv-60-default``  SymbiYosys, PDR   16 lines             unbounded  16 s
    ===  ===========================  ================  ===================  =========  ====
 
 6 Running

@@ -439,9 +439,10 @@ rows that their tests kill and pass only when PDR finds the difference:
 ``mutant-equiv-control-16`` on the reset value of the store's host done flag
 with every register that has a reset kept, and ``mutant-equiv-control-24``
 and ``mutant-equiv-control-58`` with the kept registers of rows 23 and 60.
-The times are those that sby reported, and that of row 4 is its test's wall
-time, with at most two targets at a time at a load average of 17 to 27 on 8
-cores.
+The proof times are those that sby reported in one run of
+``make -j2 mutant-equiv``, which took 591 seconds in all at a load average
+near 22 on 8 cores. The time of row 4 is its test's wall time at a load
+average near 26.
 
 .. table:: Equivalence proofs of the canceller's rows
 
@@ -451,19 +452,19 @@ cores.
    4    ``-f dv/unit/front/front.mk``          Verilator test    12-bit output of  kills it   32 s
         ``front-primitives-test``                                the primitive
    22   ``mutant-equiv-22-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  2 s
-   22   ``mutant-equiv-22-l8``                 SymbiYosys, PDR   8 lines           unbounded  8 s
-   22   ``mutant-equiv-22-default``            SymbiYosys, PDR   16 lines          unbounded  9 s
-   22   ``mutant-equiv-22-contract_l2t4``      SymbiYosys, PDR   2 lines, 4 tones  unbounded  70 s
-   22   ``mutant-equiv-22-contract_l8``        SymbiYosys, PDR   8 lines           unbounded  298 s
-   22   ``mutant-equiv-22-contract_default``   SymbiYosys, PDR   16 lines          unbounded  324 s
-   22   ``mutant-equiv-22-contract_min``       SymbiYosys, PDR   minimal build     unbounded  376 s
-   23   ``mutant-equiv-23-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  4 s
-   23   ``mutant-equiv-23-l8``                 SymbiYosys, PDR   8 lines           unbounded  24 s
-   23   ``mutant-equiv-23-default``            SymbiYosys, PDR   16 lines          unbounded  59 s
+   22   ``mutant-equiv-22-l8``                 SymbiYosys, PDR   8 lines           unbounded  10 s
+   22   ``mutant-equiv-22-default``            SymbiYosys, PDR   16 lines          unbounded  11 s
+   22   ``mutant-equiv-22-contract_l2t4``      SymbiYosys, PDR   2 lines, 4 tones  unbounded  134 s
+   22   ``mutant-equiv-22-contract_l8``        SymbiYosys, PDR   8 lines           unbounded  165 s
+   22   ``mutant-equiv-22-contract_default``   SymbiYosys, PDR   16 lines          unbounded  219 s
+   22   ``mutant-equiv-22-contract_min``       SymbiYosys, PDR   minimal build     unbounded  370 s
+   23   ``mutant-equiv-23-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  6 s
+   23   ``mutant-equiv-23-l8``                 SymbiYosys, PDR   8 lines           unbounded  25 s
+   23   ``mutant-equiv-23-default``            SymbiYosys, PDR   16 lines          unbounded  62 s
    30   ``mutant-equiv-30-l2t4``               SymbiYosys, PDR   2 lines, 4 tones  unbounded  6 s
-   30   ``mutant-equiv-30-l8``                 SymbiYosys, PDR   8 lines           unbounded  5 s
+   30   ``mutant-equiv-30-l8``                 SymbiYosys, PDR   8 lines           unbounded  7 s
    30   ``mutant-equiv-30-default``            SymbiYosys, PDR   16 lines          unbounded  7 s
-   30   ``mutant-equiv-30-min``                SymbiYosys, PDR   minimal build     unbounded  4 s
+   30   ``mutant-equiv-30-min``                SymbiYosys, PDR   minimal build     unbounded  6 s
    ===  =====================================  ================  ================  =========  ====
 
 8 Not Yet Covered
