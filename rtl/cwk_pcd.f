@@ -2,7 +2,7 @@
 // cwk_pcd.f : precoder build
 // ============================================================================
 rtl/cwk_pcd_pkg.sv
-rtl/cwk_cmul.sv
+rtl/cwk_pcd_cmul.sv
 rtl/cwk_fifo_sync.sv
 rtl/cwk_ram_1r1w.sv
 rtl/cwk_reset_sync.sv

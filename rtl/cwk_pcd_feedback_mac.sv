@@ -87,7 +87,7 @@ module cwk_pcd_feedback_mac
   logic signed [PROD_W-1:0] prod_im_s3[NUM_LANES];
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    cwk_cmul #(
+    cwk_pcd_cmul #(
         .A_W(COEF_W),
         .B_W(V_W)
     ) u_cmul (
@@ -97,6 +97,8 @@ module cwk_pcd_feedback_mac
         .a_im(coef_s1[lane].im),
         .b_re(v_s1[lane].re),
         .b_im(v_s1[lane].im),
+        .c_re(1'sb0),
+        .c_im(1'sb0),
         .p_re(prod_re_s3[lane]),
         .p_im(prod_im_s3[lane])
     );

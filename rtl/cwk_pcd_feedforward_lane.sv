@@ -31,7 +31,6 @@ module cwk_pcd_feedforward_lane
   // Widths
   // ==========================================================================
   localparam int PAIR_W = $clog2(NUM_LANES * NUM_BEATS);
-  localparam int PROD_W = COEF_W + V_W + 1;
 
   // ==========================================================================
   // Pair decode
@@ -109,17 +108,18 @@ module cwk_pcd_feedforward_lane
   logic                        prod_first_q;
   logic        [NUM_BEATS-1:0] sum_write_q;
   logic        [NUM_BEATS-1:0] sum_base_q;
-  logic signed [   PROD_W-1:0] prod_re;
-  logic signed [   PROD_W-1:0] prod_im;
+  logic signed [    SUM_W-1:0] term_re;
+  logic signed [    SUM_W-1:0] term_im;
   logic signed [    SUM_W-1:0] diag_re_s1;
   logic signed [    SUM_W-1:0] diag_im_s1;
-  logic signed [    SUM_W-1:0] diag_re_s2;
-  logic signed [    SUM_W-1:0] diag_im_s2;
   logic        [          4:0] diag_shift;
 
-  cwk_cmul #(
+  // The diagonal term joins the products in the multiplier's combine stage.
+  cwk_pcd_cmul #(
       .A_W(COEF_W),
-      .B_W(V_W)
+      .B_W(V_W),
+      .C_W(SUM_W),
+      .P_W(SUM_W)
   ) u_cmul (
       .clk (clk),
       .en  (mac_valid_q || prod_valid_q),
@@ -127,8 +127,10 @@ module cwk_pcd_feedforward_lane
       .a_im(coef_q.im),
       .b_re(v_q.re),
       .b_im(v_q.im),
-      .p_re(prod_re),
-      .p_im(prod_im)
+      .c_re(diag_re_s1),
+      .c_im(diag_im_s1),
+      .p_re(term_re),
+      .p_im(term_im)
   );
 
   // v_i in units of the products, P_ii = 2^(15+s)
@@ -156,8 +158,6 @@ module cwk_pcd_feedforward_lane
         sum_write_q[beat] <= beat_slot(prod_beat_q) == beat;
         sum_base_q[beat]  <= (beat_slot(prod_beat_q) == beat) && !prod_first_q;
       end
-      diag_re_s2 <= diag_re_s1;
-      diag_im_s2 <= diag_im_s1;
     end
   end
 
@@ -165,8 +165,7 @@ module cwk_pcd_feedforward_lane
   // Accumulators
   // ==========================================================================
   // The accumulators are one bit wider than the products' sum, because the
-  // diagonal term alone reaches 2^39 at s_P = 7. The three terms go through
-  // one carry-save layer and a single carry-propagate adder.
+  // diagonal term alone reaches 2^39 at s_P = 7.
   function automatic int beat_slot(input logic [BEAT_W-1:0] beat);
     return (NUM_BEATS > 1) ? int'(beat) : 0;
   endfunction
@@ -189,8 +188,8 @@ module cwk_pcd_feedforward_lane
     end
   end
 
-  assign acc_re_sum = acc_re_base + SUM_W'(prod_re) + diag_re_s2;
-  assign acc_im_sum = acc_im_base + SUM_W'(prod_im) + diag_im_s2;
+  assign acc_re_sum = acc_re_base + term_re;
+  assign acc_im_sum = acc_im_base + term_im;
 
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < NUM_BEATS; beat++) begin

@@ -25,7 +25,7 @@ PCD_TEST_LIST    := dv/pcd/tests/tests.txt
 PCD_KNOWN_ISSUES ?= dv/tests/known_issues.txt
 
 PCD_RTL_SOURCES   := $(wildcard rtl/cwk_pcd*.sv rtl/cwk_pcd*.f rtl/chk/cwk_pcd*.sv) \
-                     rtl/cwk_cmul.sv rtl/cwk_fifo_sync.sv rtl/cwk_ram_1r1w.sv \
+                     rtl/cwk_fifo_sync.sv rtl/cwk_ram_1r1w.sv \
                      rtl/cwk_reset_sync.sv rtl/cwk_round_sat.sv $(PCD_RTL_WAIVERS)
 PCD_TB_SOURCES    := $(wildcard dv/pcd/tb/*.sv dv/pcd/tb/*.svh dv/pcd/tb/*.f) $(PCD_TB_WAIVERS)
 PCD_MODEL_DIR     := dv/pcd/model

@@ -20,7 +20,7 @@ FB_TESTS ?= identity reverse random_order worst_order contexts paced late codes 
 FB_SIM_TESTS ?= $(FB_TESTS)
 FB_SIM_BUILDS ?= l16 l2
 
-FB_RTL ?= rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_round_sat.sv rtl/cwk_fifo_sync.sv \
+FB_RTL ?= rtl/cwk_pcd_pkg.sv rtl/cwk_pcd_cmul.sv rtl/cwk_round_sat.sv rtl/cwk_fifo_sync.sv \
           rtl/cwk_ram_1r1w.sv $(sort $(wildcard rtl/cwk_pcd_feedback*.sv)) \
           $(wildcard rtl/chk/cwk_fifo_sync_chk.sv rtl/chk/cwk_pcd_feedback_chk.sv)
 FB_TB  := $(FB_DIR)/fb_ref_pkg.sv $(FB_DIR)/cwk_pcd_feedback_tb.sv
