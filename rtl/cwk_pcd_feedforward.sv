@@ -361,10 +361,23 @@ module cwk_pcd_feedforward
     assign round_sat[lane]  = line_present && (sat_re || sat_im);
   end
 
+  // The saturation flags are registered before they are counted, because
+  // the count does not fit behind the rounding in one cycle. SAT_COUNT then
+  // moves one cycle after the beat is rounded, well ahead of its egress.
+  logic [NUM_LANES-1:0] round_sat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_sat_q <= '0;
+    end else begin
+      round_sat_q <= round_en ? round_sat : '0;
+    end
+  end
+
   always_comb begin
     round_sat_count = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      round_sat_count += (LINE_W + 1)'(round_sat[lane]);
+      round_sat_count += (LINE_W + 1)'(round_sat_q[lane]);
     end
   end
 
@@ -372,7 +385,7 @@ module cwk_pcd_feedforward
     if (!rst_n) begin
       ff_reg_sat_count <= '0;
     end else begin
-      ff_reg_sat_count <= round_en ? round_sat_count : '0;
+      ff_reg_sat_count <= round_sat_count;
     end
   end
 
