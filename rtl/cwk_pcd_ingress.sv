@@ -184,9 +184,20 @@ module cwk_pcd_ingress
   logic [    SLOT_W-1:0] next_slot_q;
   logic [    SLOT_W-1:0] cur_slot_q;
 
-  assign tone_start  = admit && tone_first;
-  assign ctx_used_d  = ctx_used_q + CTX_W'(tone_start) - CTX_W'(fb_ing_ctx_release);
-  assign slot_used_d = slot_used_q + SLOT_CNT_W'(tone_start) - SLOT_CNT_W'(ff_ing_slot_release);
+  // Both counts are formed with and without a start, and the start, which
+  // comes late from the port, only selects.
+  logic [     CTX_W-1:0] ctx_used_kept;
+  logic [     CTX_W-1:0] ctx_used_more;
+  logic [SLOT_CNT_W-1:0] slot_used_kept;
+  logic [SLOT_CNT_W-1:0] slot_used_more;
+
+  assign tone_start     = admit && tone_first;
+  assign ctx_used_kept  = ctx_used_q - CTX_W'(fb_ing_ctx_release);
+  assign ctx_used_more  = ctx_used_q + CTX_W'(1) - CTX_W'(fb_ing_ctx_release);
+  assign slot_used_kept = slot_used_q - SLOT_CNT_W'(ff_ing_slot_release);
+  assign slot_used_more = slot_used_q + SLOT_CNT_W'(1) - SLOT_CNT_W'(ff_ing_slot_release);
+  assign ctx_used_d     = tone_start ? ctx_used_more : ctx_used_kept;
+  assign slot_used_d    = tone_start ? slot_used_more : slot_used_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +298,14 @@ module cwk_pcd_ingress
   // the state expects.
   assign start_gate = !replay_valid_q && !tone_open_q && !(frame_open_q && frame_error_q);
   assign start_hold = start_gate && (pending_hit || backlog_full);
-  assign replay_ok  = tone_first ? (start_free && !pending_hit && !backlog_full) : (credit_q != '0);
+  // A replayed beat is a symbol start at tone 0, so it starts a tone exactly
+  // when its last flag is the one expected there. Its admission is decided
+  // from the entry alone, which keeps the port off the path.
+  logic replay_first;
+
+  assign replay_first = replay_q.last == at_last_start;
+  assign replay_ok    = replay_first ? (start_free && !pending_hit && !backlog_full)
+                                     : (credit_q != '0);
 
   assign cut_take   = port_accept && cut_seen;
   assign admit      = (port_accept && !cut_seen) || (replay_valid_q && replay_ok);
@@ -421,7 +439,9 @@ module cwk_pcd_ingress
   logic                       sym_linear_q;
   logic      [TONE_CNT_W-1:0] sym_tone_count_q;
 
-  assign sym_start    = admit && starts;
+  // A cut beat never meets a closed symbol, so a start is any beat taken
+  // from the port, or an admitted replay, while the symbol is closed.
+  assign sym_start    = starts && (port_accept || (replay_valid_q && replay_ok));
   assign in_effective = reg_ing_cfg.line_enable & in_user.line_valid & BUILT_LINES;
   assign in_linear    = reg_ing_cfg.linear || in_user.sync;
 
