@@ -30,9 +30,13 @@ canceller's package.
    ============  ===============================================================
 
 The primitives are the 1R1W RAM (``cwk_ram_1r1w``), the synchronous FIFO
-(``cwk_fifo_sync``), the two-stage complex multiplier (``cwk_cmul``),
-convergent rounding with saturation (``cwk_round_sat``) and the reset
-synchronizer (``cwk_reset_sync``).
+(``cwk_fifo_sync``), convergent rounding with saturation (``cwk_round_sat``)
+and the reset synchronizer (``cwk_reset_sync``). The lanes use a two-stage
+complex multiplier of their own (``cwk_pcd_cmul``) in place of the canceller's
+``cwk_cmul``, because a full 16 x 18 product does not fit one stage at the
+slow corner. It cuts the 18-bit v into two 9-bit slices, registers the eight
+slice products in its first stage and combines them, with an optional
+addend, in its second. Its latency is that of ``cwk_cmul``.
 
 2 Tone Flow
 ===========
@@ -155,8 +159,8 @@ The pipeline is shown in the table below.
    Cycle  Stage
    =====  ======================================================================
    0      Word and context chosen, v read from the buffer or the bypass
-   1      Real and imaginary partial products of each lane
-   2      Complex products
+   1      Slice products of each lane
+   2      Complex products, slices combined
    3      Tree sum of the four products, one carry-propagate adder
    4      Row accumulator of the context, u and code of the row looked up
    5      Convergent rounding by 15 + s_B and subtraction from 4u in one adder
@@ -188,12 +192,14 @@ tone when it no longer reads the slot's v. An aborted tone issues no read and
 no flight end, and passes as a record with ``aborted`` set. Outputs go to the
 egress as one ``tone_out_t`` per tone on a valid and ready handshake.
 ``ff_reg_busy`` is high in every cycle the lanes apply a word, and
-``ff_reg_sat_count`` counts the saturated samples of a cycle.
+``ff_reg_sat_count`` counts the saturated samples of the beat rounded in the
+cycle before.
 
 The v beat of the input group is read one cycle before its P word arrives, so
 both reach the lanes together. A pair passes the multiplier input register and
 the two multiplier stages, and the unit diagonal v_i x 2^(15+s_P) joins the
-first pair of output i in its own input group. The accumulators are 41 bits
+first pair of output i in its own input group, as the addend of the
+multiplier's second stage. The accumulators are 41 bits
 wide, one more than the pair sums, because the diagonal term reaches 2^39 at
 s_P = 7. Output beat m is rounded in the cycle after the last input group
 applies its last pair to it, and the tone's record is written to a two-entry
@@ -210,9 +216,10 @@ backpressure stalls the lanes at a tone boundary and never inside a tone.
    2      v beat read issued to the feedback
    3      P word and v beat at the lanes, pair decode and effective gate
    4      Multiplier input register
-   5      Partial products
-   6      Products summed, accumulate with the diagonal term
+   5      Slice products
+   6      Slice products and diagonal term combined, then accumulated
    7      Output beat rounded and saturated, record written
+   8      Saturated samples counted
    =====  ===========================================================
 
 3.4 Egress
