@@ -33,7 +33,7 @@ pipeline constants that the units share.
    ============  ===============================================================
 
 The primitives are the 1R1W RAM (``cwk_ram_1r1w``, flops up to 4,096 bits and
-a PDK macro above), the synchronous FIFO (``cwk_fifo_sync``), the two-stage
+a PDK macro above), the synchronous FIFO (``cwk_fifo_sync``), the pipelined
 complex multiplier (``cwk_cmul``), convergent rounding with saturation
 (``cwk_round_sat``) and the reset synchronizer (``cwk_reset_sync``).
 
@@ -328,7 +328,7 @@ reset.
    cwk_reset_sync    none                                            clk, rst_n_in, rst_n_out
    cwk_ram_1r1w      WIDTH, DEPTH                                    clk, rd_en, rd_addr, rd_data, wr_en, wr_addr, wr_data
    cwk_fifo_sync     WIDTH, DEPTH                                    clk, rst_n, push, push_data, pop, pop_data, empty, full, count
-   cwk_cmul          A_W, B_W                                        clk, en, a_re, a_im, b_re, b_im, p_re, p_im
+   cwk_cmul          A_W, B_W, STAGES                                clk, en, a_re, a_im, b_re, b_im, p_re, p_im
    cwk_round_sat     IN_W, SHIFT_W, ADD_W, OUT_W                     value, shift, addend, result, saturated
    ================  ==============================================  ==============================================
 
@@ -336,8 +336,12 @@ reset.
 old data when a word is read and written in one cycle. ``cwk_fifo_sync``
 shows its head on ``pop_data`` while it is not empty, and ``count`` is
 ``$clog2(DEPTH+1)`` bits wide. ``cwk_cmul`` gives p = a x b with
-``A_W + B_W + 1``-bit parts. The four products are registered in an enabled
-first stage, and the sums in a second stage without an enable, so p follows
-the products one cycle after every enabled cycle.
+``A_W + B_W + 1``-bit parts, STAGES (2 or 3) cycles after an enabled cycle.
+Only the first stage is enabled, and the later stages follow it without an
+enable. With two stages the first registers the upper halves of the four
+products and the sums of their lower halves with carry, and the second adds
+the upper halves and the carry. With three stages the half products of each
+product (b cut into its upper and lower half) are registered first. The fold
+datapath uses three stages, every other instance two.
 ``cwk_round_sat`` is combinational and gives
 sat(round(value, shift) + addend, OUT_W) with the saturated flag.

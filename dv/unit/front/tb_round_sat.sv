@@ -53,6 +53,64 @@ module tb_round_sat;
       .p_im(p_im)
   );
 
+  // widths of the canceller lanes and the fold (odd product), and of the
+  // precoder's lanes (even product)
+  logic signed [16:0] b_re_17;
+  logic signed [16:0] b_im_17;
+  logic signed [33:0] p_re_17;
+  logic signed [33:0] p_im_17;
+  logic signed [17:0] b_re_18;
+  logic signed [17:0] b_im_18;
+  logic signed [34:0] p_re_18;
+  logic signed [34:0] p_im_18;
+
+  cwk_cmul #(
+      .A_W(16),
+      .B_W(17)
+  ) u_cmul_17 (
+      .clk (clk),
+      .en  (1'b1),
+      .a_re(a_re),
+      .a_im(a_im),
+      .b_re(b_re_17),
+      .b_im(b_im_17),
+      .p_re(p_re_17),
+      .p_im(p_im_17)
+  );
+
+  // the fold's three-stage form
+  logic signed [33:0] p_re_17_split;
+  logic signed [33:0] p_im_17_split;
+
+  cwk_cmul #(
+      .A_W   (16),
+      .B_W   (17),
+      .STAGES(3)
+  ) u_cmul_17_split (
+      .clk (clk),
+      .en  (1'b1),
+      .a_re(a_re),
+      .a_im(a_im),
+      .b_re(b_re_17),
+      .b_im(b_im_17),
+      .p_re(p_re_17_split),
+      .p_im(p_im_17_split)
+  );
+
+  cwk_cmul #(
+      .A_W(16),
+      .B_W(18)
+  ) u_cmul_18 (
+      .clk (clk),
+      .en  (1'b1),
+      .a_re(a_re),
+      .a_im(a_im),
+      .b_re(b_re_18),
+      .b_im(b_im_18),
+      .p_re(p_re_18),
+      .p_im(p_im_18)
+  );
+
   // --------------------------------------------------------------------------
   // Reference rounding by remainder comparison
   // --------------------------------------------------------------------------
@@ -81,6 +139,12 @@ module tb_round_sat;
   longint sum;
   logic signed [30:0] exp_re[$];
   logic signed [30:0] exp_im[$];
+  logic signed [33:0] exp_re_17[$];
+  logic signed [33:0] exp_im_17[$];
+  logic signed [33:0] exp_re_17_split[$];
+  logic signed [33:0] exp_im_17_split[$];
+  logic signed [34:0] exp_re_18[$];
+  logic signed [34:0] exp_im_18[$];
 
   initial begin
     errors = 0;
@@ -146,14 +210,37 @@ module tb_round_sat;
       a_im = 16'($urandom());
       b_re = 14'($urandom());
       b_im = 14'($urandom());
+      b_re_17 = 17'($urandom());
+      b_im_17 = 17'($urandom());
+      b_re_18 = 18'($urandom());
+      b_im_18 = 18'($urandom());
       if (i % 97 == 0) begin
         a_re = -16'sd32768;
         a_im = -16'sd32768;
         b_re = -14'sd8192;
         b_im = -14'sd8192;
+        b_re_17 = -17'sd65536;
+        b_im_17 = -17'sd65536;
+        b_re_18 = -18'sd131072;
+        b_im_18 = -18'sd131072;
+      end else if (i % 97 == 1) begin
+        a_re = -16'sd32768;
+        a_im = 16'sd32767;
+        b_re = 14'sd8191;
+        b_im = -14'sd8192;
+        b_re_17 = 17'sd65535;
+        b_im_17 = -17'sd65536;
+        b_re_18 = 18'sd131071;
+        b_im_18 = -18'sd131072;
       end
       exp_re.push_back(31'(longint'(a_re) * b_re - longint'(a_im) * b_im));
       exp_im.push_back(31'(longint'(a_re) * b_im + longint'(a_im) * b_re));
+      exp_re_17.push_back(34'(longint'(a_re) * b_re_17 - longint'(a_im) * b_im_17));
+      exp_im_17.push_back(34'(longint'(a_re) * b_im_17 + longint'(a_im) * b_re_17));
+      exp_re_17_split.push_back(exp_re_17[$]);
+      exp_im_17_split.push_back(exp_im_17[$]);
+      exp_re_18.push_back(35'(longint'(a_re) * b_re_18 - longint'(a_im) * b_im_18));
+      exp_im_18.push_back(35'(longint'(a_re) * b_im_18 + longint'(a_im) * b_re_18));
       #1 clk = 1;
       #1 clk = 0;
       if (i >= 1) begin
@@ -162,8 +249,41 @@ module tb_round_sat;
           if (errors < 10)
             $error("cmul got %0d %0d want %0d %0d", p_re, p_im, exp_re[0], exp_im[0]);
         end
+        if (p_re_17 != exp_re_17[0] || p_im_17 != exp_im_17[0]) begin
+          errors++;
+          if (errors < 10)
+            $error(
+                "cmul 16x17 got %0d %0d want %0d %0d", p_re_17, p_im_17, exp_re_17[0], exp_im_17[0]
+            );
+        end
+        if (p_re_18 != exp_re_18[0] || p_im_18 != exp_im_18[0]) begin
+          errors++;
+          if (errors < 10)
+            $error(
+                "cmul 16x18 got %0d %0d want %0d %0d", p_re_18, p_im_18, exp_re_18[0], exp_im_18[0]
+            );
+        end
+        if (i >= 2) begin
+          if (p_re_17_split != exp_re_17_split[0] || p_im_17_split != exp_im_17_split[0]) begin
+            errors++;
+            if (errors < 10)
+              $error(
+                  "cmul 16x17, three stages, got %0d %0d want %0d %0d",
+                  p_re_17_split,
+                  p_im_17_split,
+                  exp_re_17_split[0],
+                  exp_im_17_split[0]
+              );
+          end
+          void'(exp_re_17_split.pop_front());
+          void'(exp_im_17_split.pop_front());
+        end
         void'(exp_re.pop_front());
         void'(exp_im.pop_front());
+        void'(exp_re_17.pop_front());
+        void'(exp_im_17.pop_front());
+        void'(exp_re_18.pop_front());
+        void'(exp_im_18.pop_front());
       end
     end
 
