@@ -299,8 +299,8 @@ below.
    1      Pair of each lane, capture hits and fold flag (i and j in A)
    2      Row and column registers loaded (capture sweep), or C_iL and C_Lj selected
    3      C_Lj negated to 17 bits
-   4, 5   ``cwk_cmul``, C_iL x (-C_Lj) with 34-bit parts
-   6      sat(round(-P, 15 + s) + C, 16) in ``cwk_round_sat``, or C written back
+   4-6    ``cwk_cmul`` in three stages, C_iL x (-C_Lj) with 34-bit parts
+   7      sat(round(-P, 15 + s) + C, 16) in ``cwk_round_sat``, or C written back
    =====  ==================================================================
 
 The negation is taken on C_Lj so that no stage adds a 34-bit negation to the

@@ -31,7 +31,7 @@ module cwk_vce_upd_fold
   localparam int PROD_W = COEF_W + NEG_W + 1;
   localparam int SHIFT_W = 5;
   localparam int BASE_SHIFT = 15;
-  localparam int MUL_DEPTH = 2;
+  localparam int MUL_DEPTH = 3;
   localparam int INDEX_W = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
 
   localparam line_set_t BUILT_LINES = line_set_t'((1 << NUM_LINES) - 1);
@@ -239,8 +239,10 @@ module cwk_vce_upd_fold
   end
 
   // ==========================================================================
-  // Stages 4 and 5: complex product
+  // Stages 4 to 6: complex product
   // ==========================================================================
+  // The product takes three stages, so that the half products are registered
+  // before they are put together. The pass has no latency limit on this path.
   logic       [  MUL_DEPTH:1] valid_mul;
   word_meta_t                 meta_mul  [MUL_DEPTH];
   coef_word_t                 coef_mul  [MUL_DEPTH];
@@ -262,11 +264,13 @@ module cwk_vce_upd_fold
       scale_mul[0] <= scale_s3;
       fold_mul[0]  <= fold_s3;
     end
-    if (valid_mul[1]) begin
-      meta_mul[1]  <= meta_mul[0];
-      coef_mul[1]  <= coef_mul[0];
-      scale_mul[1] <= scale_mul[0];
-      fold_mul[1]  <= fold_mul[0];
+    for (int stage = 1; stage < MUL_DEPTH; stage++) begin
+      if (valid_mul[stage]) begin
+        meta_mul[stage]  <= meta_mul[stage-1];
+        coef_mul[stage]  <= coef_mul[stage-1];
+        scale_mul[stage] <= scale_mul[stage-1];
+        fold_mul[stage]  <= fold_mul[stage-1];
+      end
     end
   end
 
@@ -275,8 +279,9 @@ module cwk_vce_upd_fold
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_mul
     cwk_cmul #(
-        .A_W(COEF_W),
-        .B_W(NEG_W)
+        .A_W   (COEF_W),
+        .B_W   (NEG_W),
+        .STAGES(MUL_DEPTH)
     ) u_cmul (
         .clk (clk),
         .en  (valid_s3),
@@ -290,25 +295,25 @@ module cwk_vce_upd_fold
   end
 
   // ==========================================================================
-  // Stage 6: rounding, add and saturation
+  // Stage 7: rounding, add and saturation
   // ==========================================================================
   logic       [SHIFT_W-1:0] shift;
-  logic                     valid_s6;
-  word_meta_t               meta_s6;
+  logic                     valid_s7;
+  word_meta_t               meta_s7;
 
   assign shift = SHIFT_W'(BASE_SHIFT) + SHIFT_W'(scale_mul[MUL_DEPTH-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
     end else begin
-      valid_s6 <= valid_mul[MUL_DEPTH];
+      valid_s7 <= valid_mul[MUL_DEPTH];
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_mul[MUL_DEPTH]) begin
-      meta_s6 <= meta_mul[MUL_DEPTH-1];
+      meta_s7 <= meta_mul[MUL_DEPTH-1];
     end
   end
 
@@ -358,9 +363,9 @@ module cwk_vce_upd_fold
     assign unused_saturated = saturated_re ^ saturated_im;
   end
 
-  assign fold_cmt_valid      = valid_s6;
-  assign fold_cmt_slot       = meta_s6.slot;
-  assign fold_cmt_word_index = meta_s6.word_index;
-  assign fold_cmt_last       = meta_s6.last;
+  assign fold_cmt_valid      = valid_s7;
+  assign fold_cmt_slot       = meta_s7.slot;
+  assign fold_cmt_word_index = meta_s7.word_index;
+  assign fold_cmt_last       = meta_s7.last;
 
 endmodule
