@@ -23,6 +23,11 @@ PNR_CONFIG          ?= syn/pnr/config.mk
 PNR_SDC             ?= syn/pnr/cwk_vce_pnr.sdc
 PNR_REPORTER        ?= syn/pnr/route_report.tcl
 PNR_RESET_TB        ?= syn/pnr/cwk_vce_reset_tb.sv
+PNR_RESET_TOP       ?= cwk_vce_reset_tb
+PNR_PKG             ?= rtl/cwk_vce_pkg.sv
+PNR_TB_LIST         ?= $(TB_LIST)
+PNR_MODEL_C         ?= $(MODEL_C)
+PNR_MODEL_INC       ?= dv/model
 PNR_TEST            ?= smoke
 PNR_SEED            ?= 1
 PNR_PREFIX          ?= cwk_vce
@@ -31,19 +36,27 @@ PNR_SYN_SDC         ?= $(SYN_SDC)
 PNR_NETLIST_TESTS   ?= 1
 PNR_TARGET          ?= pnr
 PNR_EQ_RESET_UNITS  ?=
+PNR_EQ_HINT_UNITS   ?=
 
 # The precoder's units go through the same steps under its own prefix and
 # folder. The proof of its egress starts from two cycles of reset, because
 # from any power-up state the checker finds no register relation and gives no
-# answer. The feedback unit synthesizes to about 40,400 cells at full size and
-# is laid out at 2 lines and 4 tones. The precoder has no netlist testbench
-# yet, so its check reports both netlist tests as not built.
+# answer. All six units are laid out at full size, the feedback unit (about
+# 41,200 cells) included. The feedback and feedforward units also write their
+# inner stages, which the checker takes as hints through the lane multipliers.
+# The block netlist of the netlist tests is built at 2 lines and 4 tones, and
+# runs the precoder's own testbench and reset test.
 PNR_PCD_VARS = PNR_PREFIX=cwk_pcd PNR_FILE_LIST=$(SYN_PCD_FILE_LIST) PNR_SYN_SDC=$(SYN_PCD_SDC) \
-               PNR_BUILD=$(PNR_BUILD)/pcd PNR_NETLIST_TESTS=0 PNR_TARGET=pnr-pcd \
-               PNR_EQ_RESET_UNITS=egress \
-               PNR_FULL_UNITS="ingress feedforward egress coef_store regs" \
-               PNR_REDUCED_UNITS="feedback" \
-               PNR_REDUCED_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4"
+               PNR_BUILD=$(PNR_BUILD)/pcd PNR_TARGET=pnr-pcd \
+               PNR_EQ_RESET_UNITS=egress PNR_EQ_HINT_UNITS="feedback feedforward" \
+               PNR_FULL_UNITS="ingress feedback feedforward egress coef_store regs" \
+               PNR_REDUCED_UNITS= \
+               PNR_REDUCED_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4" \
+               PNR_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4" \
+               PNR_TOP=cwk_pcd PNR_PKG=rtl/cwk_pcd_pkg.sv PNR_TB_LIST=dv/pcd/tb/cwk_pcd_tb.f \
+               PNR_MODEL_C="$(wildcard dv/pcd/model/cwk_pcd_model*.c) dv/pcd/model/cwk_pcd_chan.c" \
+               PNR_MODEL_INC=dv/pcd/model \
+               PNR_RESET_TB=syn/pnr/cwk_pcd_reset_tb.sv PNR_RESET_TOP=cwk_pcd_reset_tb
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -70,7 +83,7 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
            NUM_CORES=$(NPROC)
 
 pnr_sim = $(PNR_SIM) sim --timescale 1ns/1ps -nospecify $(addprefix +define+,$(PNR_DEFINES)) \
-          rtl/cwk_vce_pkg.sv $(PNR_BUILD)/block/syn/$(PNR_TOP).v $(PNR_CELL_MODELS)
+          $(PNR_PKG) $(PNR_BUILD)/block/syn/$(PNR_TOP).v $(PNR_CELL_MODELS)
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -86,7 +99,7 @@ pnr:
 
 pnr-pcd:
 	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-synth
-	@$(MAKE) --no-print-directory -k $(PNR_PCD_VARS) pnr-units || true
+	@$(MAKE) --no-print-directory -k $(PNR_PCD_VARS) pnr-units pnr-gls || true
 	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-check
 
 pnr-units: $(PNR_UNITS:%=pnr-unit-%)
@@ -109,8 +122,8 @@ pnr-versions:
 # The block netlist feeds the netlist tests, the unit netlists the layouts.
 pnr-synth: pnr-inputs
 	@rm -rf $(PNR_BUILD)
-	$(if $(filter 1,$(PNR_NETLIST_TESTS)),$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn,$(PNR_DEFINES)))
-	$(foreach unit,$(PNR_UNITS),$(call syn_run,$(PNR_PREFIX)_$(unit),$(PNR_BUILD)/$(unit)/syn,$(call pnr_unit_defines,$(unit)),$(PNR_FILE_LIST),$(PNR_SYN_SDC)))
+	$(if $(filter 1,$(PNR_NETLIST_TESTS)),$(call syn_run,$(PNR_TOP),$(PNR_BUILD)/block/syn,$(PNR_DEFINES),$(PNR_FILE_LIST),$(PNR_SYN_SDC)))
+	$(foreach unit,$(PNR_UNITS),$(call syn_run,$(PNR_PREFIX)_$(unit),$(PNR_BUILD)/$(unit)/syn,$(call pnr_unit_defines,$(unit)),$(PNR_FILE_LIST),$(PNR_SYN_SDC),$(if $(filter $(unit),$(PNR_EQ_HINT_UNITS)),$(abspath $(PNR_BUILD)/$(unit)/syn/stages))))
 
 # ----------------------------------------------------------------------------
 # Layout, report and equivalence of one unit
@@ -134,6 +147,7 @@ pnr-unit-%:
 	@echo "equivalence of $*"
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
+	$(if $(filter $*,$(PNR_EQ_HINT_UNITS)),@cp -r $(PNR_BUILD)/$*/syn/stages $(PNR_BUILD)/$*/eq/in/st)
 	@$(SYN_TOOL) ref --top $(PNR_PREFIX)_$* $(addprefix -D ,$(call pnr_unit_defines,$*)) \
 	  $(addprefix --lib ,$(SYN_MACRO_LIBS)) -f $(PNR_FILE_LIST) \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/findings.txt \
@@ -148,6 +162,7 @@ pnr-unit-%:
 	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIB_FILES) $(SYN_MACRO_LIBS),'$(abspath $(lib))'))]"; \
 	  echo "mode: replace"; \
 	  $(if $(filter $*,$(PNR_EQ_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 2";) \
+	  $(if $(filter $*,$(PNR_EQ_HINT_UNITS)),echo "hints: ['in/st']";) \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
@@ -172,14 +187,14 @@ pnr-gls:
 	@rm -f $(PNR_BUILD)/gls/*.status
 	@echo "netlist test $(PNR_TEST), seed $(PNR_SEED)"
 	@start=$$(date +%s); rc=0; \
-	$(pnr_sim) -f $(TB_LIST) $(MODEL_C) -I dv/model --top tb --seed $(PNR_SEED) \
+	$(pnr_sim) -f $(PNR_TB_LIST) $(PNR_MODEL_C) -I $(PNR_MODEL_INC) --top tb --seed $(PNR_SEED) \
 	  +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) > $(PNR_BUILD)/gls/$(PNR_TEST).log 2>&1 || rc=$$?; \
 	grep -q "^TEST PASSED $(PNR_TEST)" $(PNR_BUILD)/gls/$(PNR_TEST).log || [ $$rc != 0 ] || rc=2; \
 	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/gls/test.status; \
 	tail -3 $(PNR_BUILD)/gls/$(PNR_TEST).log
 	@echo "netlist reset test"
 	@start=$$(date +%s); rc=0; \
-	$(pnr_sim) $(PNR_RESET_TB) --top cwk_vce_reset_tb > $(PNR_BUILD)/gls/reset.log 2>&1 || rc=$$?; \
+	$(pnr_sim) $(PNR_RESET_TB) --top $(PNR_RESET_TOP) > $(PNR_BUILD)/gls/reset.log 2>&1 || rc=$$?; \
 	grep -q "^RESET CHECK PASSED" $(PNR_BUILD)/gls/reset.log || [ $$rc != 0 ] || rc=2; \
 	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/gls/reset.status; \
 	tail -3 $(PNR_BUILD)/gls/reset.log

@@ -51,8 +51,9 @@ SYN_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_INPUTS      = $(SYN_LIB_FILES) $(SYN_MACRO_LIBS) $(SYN_MACRO_LEFS) $(SYN_TECH_LEF)
 
 # ----------------------------------------------------------------------------
-# One run: $(1) top module, $(2) output folder, $(3) defines, $(4) file list
-# and $(5) constraints, each if not the canceller's default
+# One run: $(1) top module, $(2) output folder, $(3) defines, $(4) file list,
+# $(5) constraints, each if not the canceller's default, and $(6) a folder for
+# the inner stages, if wanted
 # ----------------------------------------------------------------------------
 define syn_run
 	@mkdir -p $(2)
@@ -66,6 +67,7 @@ define syn_run
 	SYN_DEFINES='$(strip $(if $(3),$(3),$(SYN_DEFINES)))' \
 	SYN_EFFORT='$(SYN_EFFORT)' \
 	SYN_THREADS='$(SYN_THREADS)' \
+	SYN_STAGES='$(6)' \
 	TMPDIR=/tmp \
 	$(SYN_TOOL) $(SYN_SCRIPT) $(1) $(or $(4),$(SYN_FILE_LIST)) $(2) $(or $(5),$(SYN_SDC)) > $(2)/synth.log 2>&1 \
 	  || { tail -20 $(2)/synth.log; echo "synthesis of $(1) failed, see $(2)/synth.log"; exit 1; }

@@ -70,7 +70,13 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-synthesize -effort $env(SYN_EFFORT)
+# A layout build also writes the inner stages, which guide the equivalence
+# checker through the multipliers of the routed netlist.
+set synth_options [list -effort $env(SYN_EFFORT)]
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  lappend synth_options -stages $env(SYN_STAGES)
+}
+synthesize {*}$synth_options
 
 # ----------------------------------------------------------------------------
 # Reports
