@@ -309,6 +309,15 @@ The Verilator builds compile with two jobs, one build at a time, and the tests
 run two at a time. The default build's testbench takes about ten minutes to
 compile on a loaded machine, and the whole list about as long again.
 
+``make pnr-pcd`` also runs two tests on the synthesized netlist of the whole
+block at 2 lines and 4 tones, in the simulator with the cell models and every
+register starting at x. The first is the smoke test of this testbench, with
+its scoreboard and port checker. The second, ``syn/pnr/cwk_pcd_reset_tb.sv``,
+holds reset for 16 cycles with every data input at x, checks from the third
+cycle on that every control output is known and that the outputs of Section 8
+of the specification are low, then releases reset and checks the control
+outputs for 256 cycles and one register read.
+
 7 Results
 =========
 
