@@ -37,18 +37,23 @@ PNR_NETLIST_TESTS   ?= 1
 PNR_TARGET          ?= pnr
 PNR_EQ_RESET_UNITS  ?=
 PNR_EQ_HINT_UNITS   ?=
+PNR_EQ_XCARE_UNITS  ?=
 
 # The precoder's units go through the same steps under its own prefix and
-# folder. The proof of its egress starts from two cycles of reset, because
-# from any power-up state the checker finds no register relation and gives no
-# answer. All six units are laid out at full size, the feedback unit (about
-# 41,200 cells) included. The feedback and feedforward units also write their
-# inner stages, which the checker takes as hints through the lane multipliers.
-# The block netlist of the netlist tests is built at 2 lines and 4 tones, and
-# runs the precoder's own testbench and reset test.
+# folder. The proofs of its egress and feedback start from two cycles of
+# reset, because from any power-up state the checker finds no register
+# relation and gives no answer. The feedback reads its three-entry context
+# arrays with two-bit indices, which the reference holds as x past the end,
+# and its proof gives no answer until such an x may take any value. All six
+# units are laid out at full size, the feedback unit (about 41,200 cells)
+# included. The feedback and feedforward units also write their inner stages,
+# which the checker takes as hints through the lane multipliers. The block
+# netlist of the netlist tests is built at 2 lines and 4 tones, and runs the
+# precoder's own testbench and reset test.
 PNR_PCD_VARS = PNR_PREFIX=cwk_pcd PNR_FILE_LIST=$(SYN_PCD_FILE_LIST) PNR_SYN_SDC=$(SYN_PCD_SDC) \
                PNR_BUILD=$(PNR_BUILD)/pcd PNR_TARGET=pnr-pcd \
-               PNR_EQ_RESET_UNITS=egress PNR_EQ_HINT_UNITS="feedback feedforward" \
+               PNR_EQ_RESET_UNITS="egress feedback" PNR_EQ_HINT_UNITS="feedback feedforward" \
+               PNR_EQ_XCARE_UNITS=feedback \
                PNR_FULL_UNITS="ingress feedback feedforward egress coef_store regs" \
                PNR_REDUCED_UNITS= \
                PNR_REDUCED_DEFINES="CWK_RAM_MACRO=1 CWK_PCD_NUM_LINES=2 CWK_PCD_MAX_TONES=4" \
@@ -102,6 +107,11 @@ pnr-pcd:
 	@$(MAKE) --no-print-directory -k $(PNR_PCD_VARS) pnr-units pnr-gls || true
 	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-check
 
+# One precoder unit's proof again, from the layout of the last make pnr-pcd
+pnr-pcd-eq-%:
+	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-eq-$* || true
+	@$(MAKE) --no-print-directory $(PNR_PCD_VARS) pnr-check
+
 pnr-units: $(PNR_UNITS:%=pnr-unit-%)
 
 pnr-inputs: synth-inputs
@@ -132,6 +142,10 @@ pnr-synth: pnr-inputs
 # netlist is proved against the RTL of the same size, with registers free to
 # be merged or moved, and only exit 0 counts.
 pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-layout-$*
+	@$(MAKE) --no-print-directory pnr-eq-$*
+
+pnr-layout-%:
 	@test -s $(PNR_BUILD)/$*/syn/$(PNR_PREFIX)_$*.v || { echo "no netlist of $*, run make pnr-synth"; exit 1; }
 	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/eq $(PNR_BUILD)/$*/*.status $(PNR_BUILD)/$*/route_report.txt
 	@echo "layout of $*"
@@ -144,6 +158,11 @@ pnr-unit-%:
 	fi; \
 	echo "$$rc $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/layout.status; \
 	[ $$rc = 0 ] || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout of $* failed"; exit 1; }
+
+# The proof of one routed unit, also alone from the layout it finds.
+pnr-eq-%:
+	@test -s $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v || { echo "no routed netlist of $*"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$*/eq $(PNR_BUILD)/$*/eq.status
 	@echo "equivalence of $*"
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	@cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
@@ -163,10 +182,11 @@ pnr-unit-%:
 	  echo "mode: replace"; \
 	  $(if $(filter $*,$(PNR_EQ_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 2";) \
 	  $(if $(filter $*,$(PNR_EQ_HINT_UNITS)),echo "hints: ['in/st']";) \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(if $(filter $*,$(PNR_EQ_XCARE_UNITS)),dont_care,free)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "threads: $(NPROC)"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eq.log"; \
 	} > $(PNR_BUILD)/$*/eq/job.yaml
