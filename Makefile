@@ -37,7 +37,7 @@ RTL_MIN_LIST := rtl/cwk_vce_min.f
 CHK_LIST     := rtl/cwk_vce_chk.f
 TB_LIST      := dv/tb/cwk_vce_tb.f
 RTL_WAIVERS  := rtl/cwk_vce_lint.vlt
-TB_WAIVERS   := dv/tb/cwk_vce_tb.vlt
+TB_WAIVERS   := dv/tb/cwk_vce_tb.vlt dv/tb/cwk_vce_tb_tasks.vlt
 TEST_LIST    := dv/tests/tests.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
 

@@ -20,7 +20,7 @@ PCD_RTL_LIST     := rtl/cwk_pcd.f
 PCD_CHK_LIST     := $(wildcard rtl/cwk_pcd_chk.f)
 PCD_TB_LIST      := dv/pcd/tb/cwk_pcd_tb.f
 PCD_RTL_WAIVERS  := rtl/cwk_pcd_lint.vlt
-PCD_TB_WAIVERS   := dv/pcd/tb/cwk_pcd_tb.vlt
+PCD_TB_WAIVERS   := dv/pcd/tb/cwk_pcd_tb.vlt dv/pcd/tb/cwk_pcd_tb_tasks.vlt
 PCD_TEST_LIST    := dv/pcd/tests/tests.txt
 PCD_KNOWN_ISSUES ?= dv/tests/known_issues.txt
 

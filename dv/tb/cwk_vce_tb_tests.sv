@@ -66,6 +66,7 @@ module cwk_vce_tb_tests;
 
   task automatic register_access(input access_kind_e kind, input logic [11:0] address,
                                  input logic [31:0] data, input logic [3:0] strobe);
+    /*verilator no_inline_task*/
     wait (!access_busy);
     access_busy     = 1'b1;
     request_kind    = kind;
@@ -80,10 +81,12 @@ module cwk_vce_tb_tests;
 
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data,
                            input logic [3:0] strobe = 4'hF);
+    /*verilator no_inline_task*/
     register_access(ACCESS_WRITE, address, data, strobe);
   endtask
 
   task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     register_access(ACCESS_READ, address, '0, '0);
     data = response_data;
   endtask
@@ -91,6 +94,7 @@ module cwk_vce_tb_tests;
   // Observation of a timing-dependent value, such as the epoch counter,
   // which the model cannot predict cycle by cycle
   task automatic reg_observe(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     register_access(ACCESS_OBSERVE, address, '0, '0);
     data = response_data;
   endtask
@@ -154,6 +158,7 @@ module cwk_vce_tb_tests;
   end
 
   task automatic line_cmd(input line_cmd_e op, input line_set_t lines);
+    /*verilator no_inline_task*/
     reg_write(REG_LINE_CMD, {13'd0, op, lines});
   endtask
 
@@ -161,6 +166,7 @@ module cwk_vce_tb_tests;
   // Host RAM window
   // ==========================================================================
   task automatic do_host_wait();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int          polls;
     polls = 0;
@@ -179,6 +185,7 @@ module cwk_vce_tb_tests;
 
   task automatic do_host_write(input int ram, input int unsigned address,
                                input logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     reg_write(REG_HOST_ADDR, host_address(ram, address));
     for (int i = 0; i < NUM_HOST_DATA_REGS; i++) begin
       reg_write(REG_HOST_WDATA0 + 12'(4 * i), word[32*i+:32]);
@@ -190,6 +197,7 @@ module cwk_vce_tb_tests;
 
   task automatic do_host_read(input int ram, input int unsigned address,
                               output logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     logic [31:0] part;
     word = '0;
     reg_write(REG_HOST_ADDR, host_address(ram, address));
@@ -210,6 +218,7 @@ module cwk_vce_tb_tests;
   // ==========================================================================
   task automatic do_write_taps(input int unsigned first_tone, input int unsigned tones,
                                input tap_kind_e kind);
+    /*verilator no_inline_task*/
     logic [DATA_W-1:0] word;
     for (int unsigned t = first_tone; t < first_tone + tones; t++) begin
       for (int unsigned b = 0; b < NUM_BEATS; b++) begin
@@ -221,6 +230,7 @@ module cwk_vce_tb_tests;
 
   task automatic do_write_coefs(input int unsigned first_tone, input int unsigned tones,
                                 input int unsigned magnitude);
+    /*verilator no_inline_task*/
     logic [DATA_W-1:0] word;
     for (int unsigned t = first_tone; t < first_tone + tones; t++) begin
       for (int unsigned w = 0; w < COEF_WORDS; w++) begin
@@ -231,6 +241,7 @@ module cwk_vce_tb_tests;
 
   // Direct load of both images, for runs too long for the host window
   task automatic backdoor_coefs(input int unsigned tones, input int unsigned magnitude);
+    /*verilator no_inline_task*/
     logic [DATA_W-1:0] word;
     for (int unsigned t = 0; t < tones; t++) begin
       for (int unsigned w = 0; w < COEF_WORDS; w++) begin
@@ -242,6 +253,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic backdoor_taps(input int unsigned tones, input tap_kind_e kind);
+    /*verilator no_inline_task*/
     logic [DATA_W-1:0] word;
     for (int unsigned t = 0; t < tones; t++) begin
       for (int unsigned b = 0; b < NUM_BEATS; b++) begin
@@ -253,6 +265,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic write_scales(input int unsigned scales[8]);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     for (int r = 0; r < NUM_TONE_SCALE_REGS; r++) begin
       value = '0;
@@ -263,6 +276,7 @@ module cwk_vce_tb_tests;
 
   // Compares the coefficient RAM with the model's image of epoch E
   task automatic check_coef_image(input int unsigned tones);
+    /*verilator no_inline_task*/
     bit          [DATA_W-1:0] expected;
     logic        [DATA_W-1:0] seen;
     int unsigned              wrong;
@@ -286,6 +300,7 @@ module cwk_vce_tb_tests;
 
   // Compares the taps of region 0 with the model's image of epoch E
   task automatic check_tap_image(input int unsigned tones);
+    /*verilator no_inline_task*/
     bit          [DATA_W-1:0] expected;
     logic        [DATA_W-1:0] seen;
     int unsigned              wrong;
@@ -310,11 +325,13 @@ module cwk_vce_tb_tests;
   // Configuration helpers
   // ==========================================================================
   task automatic set_sync_log2(input int unsigned value);
+    /*verilator no_inline_task*/
     reg_write(REG_SYNC_PERIOD, 32'(value));
     if (!last_slverr) sync_log2 = value;
   endtask
 
   task automatic do_set_tone_count(input int unsigned count);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int          polls;
     reg_write(REG_TONE_COUNT, 32'(count));
@@ -330,6 +347,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic set_feq(input bit enable);
+    /*verilator no_inline_task*/
     reg_write(REG_CTRL, {31'd0, enable});
   endtask
 
@@ -358,6 +376,7 @@ module cwk_vce_tb_tests;
 
   task automatic run_op(input op_kind_e kind, input int unsigned first, input int unsigned second,
                         input int unsigned third, input logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     wait (!op_busy);
     op_busy   = 1'b1;
     op_kind   = kind;
@@ -371,32 +390,38 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic host_wait();
+    /*verilator no_inline_task*/
     run_op(OP_HOST_WAIT, 0, 0, 0, '0);
   endtask
 
   task automatic host_write(input int ram, input int unsigned address,
                             input logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     run_op(OP_HOST_WRITE, ram, address, 0, word);
   endtask
 
   task automatic host_read(input int ram, input int unsigned address,
                            output logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     run_op(OP_HOST_READ, ram, address, 0, '0);
     word = op_word;
   endtask
 
   task automatic write_taps(input int unsigned first_tone, input int unsigned tones,
                             input tap_kind_e kind);
+    /*verilator no_inline_task*/
     run_op(OP_WRITE_TAPS, first_tone, tones, int'(kind), '0);
   endtask
 
   // Magnitude 0 writes zero words
   task automatic write_coefs(input int unsigned first_tone, input int unsigned tones,
                              input int unsigned magnitude);
+    /*verilator no_inline_task*/
     run_op(OP_WRITE_COEFS, first_tone, tones, magnitude, '0);
   endtask
 
   task automatic set_tone_count(input int unsigned count);
+    /*verilator no_inline_task*/
     run_op(OP_SET_TONE_COUNT, count, 0, 0, '0);
   endtask
 
@@ -423,6 +448,7 @@ module cwk_vce_tb_tests;
   // lines into service
   task automatic bring_up(input int unsigned tones, input tap_kind_e taps,
                           input int unsigned magnitude, input line_set_t lines, input bit feq);
+    /*verilator no_inline_task*/
     set_tone_count(tones);
     write_taps(0, tones, taps);
     write_coefs(0, tones, magnitude);
@@ -452,6 +478,7 @@ module cwk_vce_tb_tests;
                              input line_set_t valid, input data_kind_e kind,
                              input frame_kind_e frame = FRAME_OK,
                              input int unsigned error_beat = 0);
+    /*verilator no_inline_task*/
     in_beat_t beats[$];
     build_symbol(rng, symbol, tones, valid, kind, frame, error_beat, sync_log2, pilot_seed,
                  pilot_shift, beats);
@@ -460,6 +487,7 @@ module cwk_vce_tb_tests;
 
   task automatic send_data_symbols(input int unsigned count, input int unsigned tones,
                                    input line_set_t valid, input data_kind_e kind);
+    /*verilator no_inline_task*/
     for (int unsigned i = 0; i < count; i++) begin
       send_symbol(data_symbol(), tones, valid, kind);
     end
@@ -467,6 +495,7 @@ module cwk_vce_tb_tests;
 
   // Waits until the source is empty and every beat has left
   task automatic wait_traffic();
+    /*verilator no_inline_task*/
     bit done;
     tb.u_src.wait_idle();
     tb.u_scoreboard.drain(DRAIN_CYCLES, done);
@@ -475,6 +504,7 @@ module cwk_vce_tb_tests;
 
   // Waits until the source has handed over a given number of beats
   task automatic wait_beats_in(input longint unsigned count);
+    /*verilator no_inline_task*/
     while (tb.u_scoreboard.beats_in < count && tb.rst_n) @(posedge tb.clk);
   endtask
 
@@ -483,6 +513,7 @@ module cwk_vce_tb_tests;
   // ==========================================================================
   // Reports each step of the block's epoch counter to the model.
   task automatic epoch_poll();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int          steps;
     reg_observe(REG_EPOCH, value);
@@ -495,6 +526,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic epoch_watch();
+    /*verilator no_inline_task*/
     forever begin
       repeat (128) @(posedge tb.clk);
       if (watch_epochs && tb.rst_n && cwk_model_pass_pending() != 0) epoch_poll();
@@ -502,6 +534,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic wait_pass_done(input int unsigned max_cycles);
+    /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (cwk_model_pass_pending() != 0 && waited < max_cycles) begin
@@ -526,6 +559,7 @@ module cwk_vce_tb_tests;
   // Reset and interrupt
   // ==========================================================================
   task automatic apply_reset(input int unsigned cycles);
+    /*verilator no_inline_task*/
     #1;
     tb.rst_n = 1'b0;
     repeat (cycles) @(posedge tb.clk);
@@ -538,6 +572,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic check_irq();
+    /*verilator no_inline_task*/
     int expected;
     repeat (4) @(posedge tb.clk);
     expected = cwk_model_irq();
@@ -561,6 +596,7 @@ module cwk_vce_tb_tests;
   // Dispatch
   // ==========================================================================
   task automatic finish_test();
+    /*verilator no_inline_task*/
     bit done;
     tb.u_src.wait_idle();
     tb.u_scoreboard.drain(DRAIN_CYCLES, done);
@@ -588,6 +624,7 @@ module cwk_vce_tb_tests;
   endtask
 
   task automatic run(input string name, input int unsigned run_seed);
+    /*verilator no_inline_task*/
     test_name   = name;
     seed        = run_seed;
     rng         = rng_seed(seed, 3);

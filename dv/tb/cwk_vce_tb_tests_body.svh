@@ -6,6 +6,7 @@
 // Stream path with idle lines
 // ----------------------------------------------------------------------------
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -17,6 +18,7 @@ endtask
 // Reset values, access types and refused writes
 // ----------------------------------------------------------------------------
 task automatic test_reg_access();
+  /*verilator no_inline_task*/
   logic [11:0] read_only[] = '{
       REG_ID,
       REG_BUILD,
@@ -185,6 +187,7 @@ endtask
 // Accesses in the first cycle after reset
 // ----------------------------------------------------------------------------
 task automatic test_reg_first_cycle();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] unused;
   bit          error;
@@ -218,6 +221,7 @@ endtask
 // Zero coefficients, so the outputs are the FEQ outputs
 // ----------------------------------------------------------------------------
 task automatic test_identity();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(32, MAX_TONES);
   bring_up(tones, TAPS_UNITY, 0, ALL_LINES, 1'b0);
@@ -232,6 +236,7 @@ endtask
 // Random taps and coefficients at every group scale
 // ----------------------------------------------------------------------------
 task automatic test_random_coef();
+  /*verilator no_inline_task*/
   int unsigned tones;
   int unsigned order [8];
   int unsigned scales[8];
@@ -276,6 +281,7 @@ endtask
 // Masked and TUSER-invalid lines neither contribute nor receive
 // ----------------------------------------------------------------------------
 task automatic test_masked_lines();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   line_set_t          masked;
   line_set_t          invalid;
@@ -303,6 +309,7 @@ endtask
 // Full-scale and all-zero inputs
 // ----------------------------------------------------------------------------
 task automatic test_full_scale();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   logic        [31:0] value;
   tones = min_int(16, MAX_TONES);
@@ -320,6 +327,7 @@ endtask
 
 // Taps of magnitude two on full-scale inputs, so z needs its guard bit
 task automatic test_full_scale_gain2();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   logic        [31:0] value;
   tones = min_int(16, MAX_TONES);
@@ -334,6 +342,7 @@ endtask
 // Every malformed kind, each followed by well-formed symbols
 // ----------------------------------------------------------------------------
 task automatic test_malformed();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   int unsigned        total;
   int unsigned        position;
@@ -364,6 +373,7 @@ endtask
 // Tone count changes at symbol boundaries
 // ----------------------------------------------------------------------------
 task automatic test_tone_count();
+  /*verilator no_inline_task*/
   int unsigned            counts       [5];
   int unsigned            loaded;
   int unsigned            symbol_beats;
@@ -402,6 +412,7 @@ endtask
 // Line commands written mid-symbol act at the next boundary
 // ----------------------------------------------------------------------------
 task automatic test_line_cmd_traffic();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   longint unsigned        start;
   line_set_t              lines;
@@ -429,6 +440,7 @@ endtask
 // Events, enables, W1C and the interrupt
 // ----------------------------------------------------------------------------
 task automatic test_events_irq();
+  /*verilator no_inline_task*/
   int unsigned              tones;
   logic        [      31:0] value;
   logic        [       3:0] strobe;
@@ -512,6 +524,7 @@ endtask
 // Reset in mid-traffic with accesses outstanding
 // ----------------------------------------------------------------------------
 task automatic test_reset_traffic();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   longint unsigned        start;
   logic            [31:0] value;
@@ -570,6 +583,7 @@ endtask
 // Egress backpressure during traffic
 // ----------------------------------------------------------------------------
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(32, MAX_TONES);
   bring_up(tones, TAPS_RANDOM, 4096, ALL_LINES, 1'b1);
@@ -591,6 +605,7 @@ endtask
 // Random mixed traffic
 // ----------------------------------------------------------------------------
 task automatic test_random_mixed();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            loaded;
   longint unsigned        start;
@@ -638,6 +653,7 @@ endtask
 // Latency at full-load pacing, at the beat limits and back-to-back
 // ----------------------------------------------------------------------------
 task automatic test_latency();
+  /*verilator no_inline_task*/
   int unsigned tones;
   string       names [3] = '{"back_to_back", "full_load", "beat_limits"};
   src_mode_e   modes [3] = '{SRC_BACK_TO_BACK, SRC_FULL_LOAD, SRC_BEAT_LIMITS};
@@ -676,6 +692,7 @@ endtask
 // Lane busy over full symbols at one symbol per 143,750 cycles
 // ----------------------------------------------------------------------------
 task automatic test_lane_busy();
+  /*verilator no_inline_task*/
   localparam int SYMBOLS = 2;
   longint unsigned        start;
   logic            [31:0] busy;
@@ -723,6 +740,7 @@ endtask
 // Sync symbols with active lines move coefficients one epoch at a time
 // ----------------------------------------------------------------------------
 task automatic test_update_pass();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   int                 epoch_before;
   logic        [31:0] value;

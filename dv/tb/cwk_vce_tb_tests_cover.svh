@@ -21,12 +21,14 @@ localparam int COVER_BOUNDARY_DELAY = 1;
 bit cover_trace[$];
 
 task automatic cover_now(output longint unsigned now);
+  /*verilator no_inline_task*/
   @(negedge tb.clk);
   now = tb.cycle;
 endtask
 
 // Waits for the falling edge of a later cycle
 task automatic cover_until(input longint unsigned target, output bit late);
+  /*verilator no_inline_task*/
   @(negedge tb.clk);
   late = tb.cycle > target;
   while (tb.cycle < target) @(negedge tb.clk);
@@ -34,6 +36,7 @@ endtask
 
 // An empty block with no access pending, so every trial starts alike
 task automatic cover_idle();
+  /*verilator no_inline_task*/
   wait_traffic();
   repeat (COVER_SETTLE) @(posedge tb.clk);
 endtask
@@ -44,6 +47,7 @@ endtask
 // time.
 task automatic cover_write_at(input longint unsigned access_cycle, input logic [11:0] address,
                               input logic [31:0] data, input bit checked, output bit error);
+  /*verilator no_inline_task*/
   bit          late;
   bit          aborted;
   bit          setup_seen;
@@ -78,6 +82,7 @@ endtask
 // Reads, unchecked by the model, with the setup phase in a given cycle
 task automatic cover_read_at(input longint unsigned setup_cycle, input logic [11:0] address,
                              output logic [31:0] data);
+  /*verilator no_inline_task*/
   bit late;
   bit setup_seen;
   bit access_seen;
@@ -107,6 +112,7 @@ endtask
 task automatic cover_send_at(input longint unsigned first_cycle, input int unsigned tones,
                              input line_set_t valid, input frame_kind_e frame,
                              input int unsigned error_beat, input bit sync = 1'b0);
+  /*verilator no_inline_task*/
   bit late;
 
   cover_until(first_cycle - 1, late);
@@ -122,6 +128,7 @@ endtask
 
 // A symbol starting soon, with room for accesses planned before it
 task automatic cover_plan(output longint unsigned first_cycle);
+  /*verilator no_inline_task*/
   longint unsigned now;
   cover_now(now);
   first_cycle = now + 8;
@@ -130,6 +137,7 @@ endtask
 // CMD_ERROR after a command, read at once and again after the delay of
 // its raise, both reads checked against the model
 task automatic cover_cmd_error(output bit raised);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   reg_read(REG_EVENT_STATUS, value);
   reg_read(REG_EVENT_STATUS, value);
@@ -138,6 +146,7 @@ endtask
 
 // irq as seen in each cycle from a given one
 task automatic cover_record_irq(input longint unsigned from_cycle, input int unsigned length);
+  /*verilator no_inline_task*/
   bit late;
 
   cover_trace.delete();
@@ -152,6 +161,7 @@ endtask
 // First cycle in which irq is high, within a limit
 task automatic cover_irq_rise(input longint unsigned from_cycle, input int unsigned limit,
                               output longint unsigned rise);
+  /*verilator no_inline_task*/
   bit late;
 
   rise = 0;
@@ -172,6 +182,7 @@ endtask
 // at the end of the boundary cycle.
 task automatic cover_find_boundary(input int unsigned tones, input int unsigned line,
                                    output int unsigned offset);
+  /*verilator no_inline_task*/
   longint unsigned        first;
   logic            [31:0] previous;
   logic            [31:0] value;
@@ -206,6 +217,7 @@ endtask
 // Line commands that meet before a boundary
 // ============================================================================
 task automatic test_cover_cmd_pairs();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   logic        [31:0] value;
 
@@ -264,6 +276,7 @@ endtask
 // and after the raise, with the bit already set. irq follows EVENT_STATUS by
 // one cycle, so its trace shows the bit in every cycle.
 task automatic test_cover_event_clear();
+  /*verilator no_inline_task*/
   longint unsigned        now;
   longint unsigned        command;
   longint unsigned        rise;
@@ -355,6 +368,7 @@ endtask
 // register shows a count a few cycles after the boundary, so the outcome is
 // read once the block is idle.
 task automatic test_cover_counter_clear();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            offset;
   longint unsigned        first;
@@ -398,6 +412,7 @@ endtask
 // each one acted. The model takes the boundary at the first beat, so the
 // reads between the trial symbol and the next one are not model-checked.
 task automatic test_cover_cmd_boundary();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            offset;
   longint unsigned        first;
@@ -459,6 +474,7 @@ endtask
 // bypass it. One active line has no pair to cancel, so the scale it did not
 // see changes no output.
 task automatic test_cover_scale_activation();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            offset;
   longint unsigned        first;
@@ -519,6 +535,7 @@ endtask
 // word is then aimed before, at and after it, and must be refused up to and
 // including the completion cycle.
 task automatic test_cover_host_cmd_done();
+  /*verilator no_inline_task*/
   int unsigned                  HOST_WORD = 3;
   longint unsigned              now;
   longint unsigned              command;
@@ -608,6 +625,7 @@ endtask
 // in the same cycle. Both writes must land: the host word and the error
 // buffer are compared with the model.
 task automatic test_cover_error_host_tap();
+  /*verilator no_inline_task*/
   int unsigned                  tones;
   int unsigned                  spare;
   longint unsigned              first;
@@ -660,6 +678,7 @@ endtask
 // Dispatch
 // ============================================================================
 task automatic dispatch_cover(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "cover_cmd_pairs":        test_cover_cmd_pairs();

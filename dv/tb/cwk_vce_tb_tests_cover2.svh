@@ -37,6 +37,7 @@ bit cover2_logging = 1'b0;
 bit cover2_logger_started = 1'b0;
 
 task automatic cover2_log_start();
+  /*verilator no_inline_task*/
   cover2_accesses.delete();
   cover2_egress.delete();
   cover2_logging = 1'b1;
@@ -82,6 +83,7 @@ endfunction
 // Waits for an access to one word, from the falling edge after the call
 task automatic cover2_wait_access(input bit write, input int unsigned address,
                                   output longint unsigned cycle, output bit seen);
+  /*verilator no_inline_task*/
   seen  = 1'b0;
   cycle = 0;
   for (int n = 0; n < COVER2_PORT_LIMIT && !seen; n++) begin
@@ -95,6 +97,7 @@ endtask
 
 // Waits for an ingress (egress) beat with TLAST to be accepted
 task automatic cover2_wait_last(input bit egress, output longint unsigned cycle);
+  /*verilator no_inline_task*/
   bit seen;
   seen = 1'b0;
   for (int n = 0; n < COVER2_PORT_LIMIT && !seen; n++) begin
@@ -126,6 +129,7 @@ function automatic logic [DATA_W-1:0] cover2_new_word(input int unsigned address
 endfunction
 
 task automatic cover2_host_setup(input int unsigned address, input logic [DATA_W-1:0] word);
+  /*verilator no_inline_task*/
   reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, address));
   for (int part = 0; part < NUM_HOST_DATA_REGS; part++) begin
     reg_write(REG_HOST_WDATA0 + 12'(4 * part), word[32*part+:32]);
@@ -134,6 +138,7 @@ endtask
 
 // Lines in service with unity taps, and seeded for update passes
 task automatic cover2_pass_bring_up();
+  /*verilator no_inline_task*/
   case_bring_up(COVER2_MAGNITUDE / 8, ALL_LINES);
   for (int r = 0; r < NUM_STEP_EXP_REGS; r++) reg_write(REG_STEP_EXP0 + 12'(4 * r), CASE_STEP_EXP);
   repeat (SEEDING_SYNCS + 1) case_sync();
@@ -148,6 +153,7 @@ endtask
 // tone. The tone leaves with the old word and the next symbol uses the new
 // one, which the model checks.
 task automatic test_cover2_host_flight();
+  /*verilator no_inline_task*/
   int unsigned                  tones;
   int unsigned                  targets      [2][2];
   int unsigned                  tone;
@@ -236,6 +242,7 @@ endtask
 // The model writes a host word into every image it holds, so the checked
 // write already gives the specified outcome: the host word stays.
 task automatic test_cover2_host_uncommitted();
+  /*verilator no_inline_task*/
   int unsigned                  plans        [3][3];
   int unsigned                  tone;
   int unsigned                  trigger;
@@ -323,6 +330,7 @@ endtask
 // the tone to leave flight. A later one is held and leaves with the new tag.
 // The model checks the data against the tag seen.
 task automatic test_cover2_commit_race();
+  /*verilator no_inline_task*/
   longint unsigned last_in;
   longint unsigned commit;
   longint unsigned commit_last;
@@ -433,6 +441,7 @@ endtask
 // which then judges it against FROZEN. An accepted LEAVE of a line that has
 // become FROZEN changes nothing at the boundary, so the model is not told.
 task automatic test_cover2_collapse_cmd();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            line;
   line_set_t              line_bit;
@@ -532,6 +541,7 @@ endtask
 // A symbol with the silent lines sending zero, started as cover_send_at does
 task automatic cover2_send_silent_at(input longint unsigned first_cycle, input line_set_t silent,
                                      input line_set_t steady);
+  /*verilator no_inline_task*/
   bit late;
   cover_until(first_cycle - 1, late);
   if (late) fail($sformatf("symbol cannot start in cycle %0d", first_cycle));
@@ -544,6 +554,7 @@ endtask
 
 // Brings a frozen line back: its fold boundary passes, then REJOIN
 task automatic cover2_restore_line(input int unsigned line, input line_set_t steady);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int          symbols;
 
@@ -567,6 +578,7 @@ endtask
 // Dispatch
 // ============================================================================
 task automatic dispatch_cover2(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "cover_host_flight":      test_cover2_host_flight();

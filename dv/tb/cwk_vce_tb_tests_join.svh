@@ -116,6 +116,7 @@ endfunction
 task automatic join_bring_up(input int unsigned channel_seed, input real fext_min,
                              input real fext_max, input logic [31:0] scales, input bit split_band,
                              input line_set_t service);
+  /*verilator no_inline_task*/
   logic [DATA_W-1:0] word;
   cwk_model_set_join_built(1);
   chan_tones  = JOIN_TONES;
@@ -163,6 +164,7 @@ endtask
 // One sync symbol into the design and the double run, with the sets the
 // model formed at its boundary
 task automatic join_sync();
+  /*verilator no_inline_task*/
   int unsigned symbol;
   line_set_t   effective;
   line_set_t   joining;
@@ -178,6 +180,7 @@ endtask
 
 // Mean residual among the lines of service, from those lines only
 task automatic service_residual(input line_set_t service, output real mean);
+  /*verilator no_inline_task*/
   chan_load_design();
   cwk_chan_set_effective(int'(service));
   cwk_chan_set_sources(int'(service));
@@ -195,6 +198,7 @@ endtask
 task automatic join_run(input int unsigned channel_seed, input real fext_min, input real fext_max,
                         input logic [31:0] scales, input bit split_band, input line_set_t joiners,
                         output join_result_t result);
+  /*verilator no_inline_task*/
   line_set_t          service;
   line_set_t          effective;
   logic        [31:0] value;
@@ -287,6 +291,7 @@ endtask
 
 // Checks and the result line common to the three runs
 task automatic join_report(input string name, input join_result_t result, input bit beside);
+  /*verilator no_inline_task*/
   int expected_syncs;
   expected_syncs = JOIN_EN ? SEEDING_SYNCS + WALSH_PERIOD : 1;
 
@@ -342,18 +347,21 @@ endtask
 // Every line joins from zero, tones 0 to 31 at scale 4 and tones 32 to 63
 // at scale 7 with weaker couplings
 task automatic test_join_accept_scales();
+  /*verilator no_inline_task*/
   join_result_t result;
   join_run(seed + 400, -45.0, -25.0, SCALES_SPLIT, 1'b1, ALL_LINES, result);
   join_report("join_accept_scales", result, 1'b0);
 endtask
 
 task automatic test_join_beside();
+  /*verilator no_inline_task*/
   join_result_t result;
   join_run(seed + 500, -45.0, -25.0, SCALES_FLAT, 1'b0, JOINERS_BESIDE, result);
   join_report("join_beside", result, 1'b1);
 endtask
 
 task automatic test_join_strong();
+  /*verilator no_inline_task*/
   join_result_t result;
   join_run(seed + 500, -25.0, -25.0, SCALES_FLAT, 1'b0, JOINERS_BESIDE, result);
   join_report("join_strong", result, 1'b1);
@@ -361,6 +369,7 @@ endtask
 
 // Accepted rows of every line, from LINE_STATS
 task automatic join_accepted(output int unsigned counts[NUM_LINES]);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   for (int line = 0; line < NUM_LINES; line++) begin
     reg_read(REG_LINE_STATS + 12'(32 * line + STAT_ACCEPTED_COUNT), value);
@@ -372,6 +381,7 @@ endtask
 // floor hit the in-service lines on 10 % of sync symbols. No row hit by an
 // impulse may be accepted during the batch, and the batch must complete.
 task automatic test_join_impulse();
+  /*verilator no_inline_task*/
   line_set_t            service;
   line_set_t            effective;
   logic        [  31:0] value;
@@ -431,6 +441,7 @@ task automatic test_join_impulse();
 endtask
 
 task automatic dispatch_join(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "join_accept_scales": test_join_accept_scales();

@@ -28,6 +28,7 @@ task automatic case_symbol(input int unsigned symbol, input line_set_t silent = 
                            input int unsigned silent_from = 0, input int noise = 0,
                            input line_set_t steady = '0, input frame_kind_e frame = FRAME_OK,
                            input int unsigned error_beat = 0);
+  /*verilator no_inline_task*/
   in_beat_t    beats[$];
   in_beat_t    beat;
   tuser_in_t   user;
@@ -65,11 +66,13 @@ task automatic case_symbol(input int unsigned symbol, input line_set_t silent = 
 endtask
 
 task automatic case_data(input line_set_t silent = '0);
+  /*verilator no_inline_task*/
   case_symbol(data_symbol(), silent);
   wait_traffic();
 endtask
 
 task automatic case_sync(input line_set_t silent = '0, input int noise = 0);
+  /*verilator no_inline_task*/
   case_symbol(sync_symbol(), silent, 0, noise);
   wait_traffic();
   wait_pass_done(PASS_BOUND);
@@ -77,6 +80,7 @@ endtask
 
 // Unity taps, random coefficients, FEQ on, the active lines in service
 task automatic case_bring_up(input int unsigned magnitude, input line_set_t active);
+  /*verilator no_inline_task*/
   case_tones = min_int(CASE_TONES, MAX_TONES);
   set_sync_log2(4);
   next_symbol = 17;
@@ -93,6 +97,7 @@ endtask
 // ----------------------------------------------------------------------------
 task automatic case_command(input line_cmd_e op, input line_set_t lines, input bit refused,
                             input string what);
+  /*verilator no_inline_task*/
   logic [31:0] pending_before;
   logic [31:0] events;
   logic [31:0] pending;
@@ -124,6 +129,7 @@ task automatic case_command(input line_cmd_e op, input line_set_t lines, input b
 endtask
 
 task automatic case_state(input int unsigned line, input line_state_e state, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   reg_read(REG_LINE_STATE, value);
   if (value[2*line+:2] != 2'(state)) begin
@@ -133,6 +139,7 @@ task automatic case_state(input int unsigned line, input line_state_e state, inp
 endtask
 
 task automatic case_event(input int event_bit, input bit raised, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   reg_read(REG_EVENT_STATUS, value);
   if (value[event_bit] != raised) begin
@@ -142,6 +149,7 @@ task automatic case_event(input int event_bit, input bit raised, input string wh
 endtask
 
 task automatic case_batch_flag(input bit running, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   reg_read(REG_STATUS, value);
   if (value[STATUS_BATCH] != running) begin
@@ -150,6 +158,7 @@ task automatic case_batch_flag(input bit running, input string what);
 endtask
 
 task automatic case_stat(input int unsigned line, input int offset, output logic [31:0] value);
+  /*verilator no_inline_task*/
   reg_read(REG_LINE_STATS + 12'(LINE_STATS_STRIDE * line + offset), value);
 endtask
 
@@ -189,6 +198,7 @@ function automatic int unsigned case_changed_words(ref logic [DATA_W-1:0] snapsh
 endfunction
 
 task automatic case_snapshot(ref logic [DATA_W-1:0] snapshot[]);
+  /*verilator no_inline_task*/
   snapshot = new[case_tones * COEF_WORDS];
   for (int unsigned t = 0; t < case_tones; t++) begin
     for (int unsigned w = 0; w < COEF_WORDS; w++) begin
@@ -199,6 +209,7 @@ endtask
 
 task automatic case_entries_cleared(input line_set_t lines, input string what,
                                     input line_set_t kept = '0);
+  /*verilator no_inline_task*/
   int unsigned left;
   left = case_nonzero_entries(lines, kept);
   if (left != 0) begin
@@ -219,6 +230,7 @@ endfunction
 
 // Sync symbols until every line of joining reads ACTIVE
 task automatic case_run_batch(input line_set_t joining, input line_set_t silent, output int syncs);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          active;
   syncs  = 0;
@@ -239,6 +251,7 @@ endtask
 // A joiner collapses in the middle of its batch
 // ----------------------------------------------------------------------------
 task automatic test_join_collapse();
+  /*verilator no_inline_task*/
   int unsigned        staying;
   int unsigned        leaving;
   int unsigned        spare;
@@ -333,6 +346,7 @@ endtask
 // A joiner silent on data symbols completes its batch
 // ----------------------------------------------------------------------------
 task automatic test_join_silent();
+  /*verilator no_inline_task*/
   localparam int ACTIVE_SILENT_AT = 6;
   int unsigned        joiner;
   int unsigned        dropping;
@@ -406,6 +420,7 @@ endtask
 // JOIN with the FEQ disabled
 // ----------------------------------------------------------------------------
 task automatic test_join_feq_off();
+  /*verilator no_inline_task*/
   int unsigned        joiner;
   int unsigned        other;
   line_set_t          joiner_bit;
@@ -456,6 +471,7 @@ endtask
 // Refused commands, a growing batch, LEAVE of a joiner, malformed syncs
 // ----------------------------------------------------------------------------
 task automatic join_refusals_batch();
+  /*verilator no_inline_task*/
   int unsigned        first;
   int unsigned        second;
   int unsigned        rejoining;
@@ -558,6 +574,7 @@ endtask
 
 // Without the joining estimator JOIN is a row clear and a later activation
 task automatic join_refusals_clear();
+  /*verilator no_inline_task*/
   int unsigned joiner;
   int unsigned outsider;
   line_set_t   joiner_bit;
@@ -598,6 +615,7 @@ task automatic join_refusals_clear();
 endtask
 
 task automatic test_join_refusals();
+  /*verilator no_inline_task*/
   if (JOIN_EN) join_refusals_batch();
   else join_refusals_clear();
 endtask
@@ -609,6 +627,7 @@ endtask
 // silent, while column L is applied to every other line and shows the mask
 // in the next symbol's outputs.
 task automatic test_collapse_last_tone();
+  /*verilator no_inline_task*/
   int unsigned              line;
   line_set_t                line_bit;
   int unsigned              quarter;
@@ -665,6 +684,7 @@ endtask
 // An impulse on every line's sync symbol at once
 // ----------------------------------------------------------------------------
 task automatic test_impulse_all_lines();
+  /*verilator no_inline_task*/
   logic        [DATA_W-1:0] snapshot     [];
   logic        [      31:0] average      [NUM_LINES];
   logic        [      31:0] accepted     [NUM_LINES];
@@ -737,6 +757,7 @@ endtask
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic dispatch_join_cases(input string name, output bit found);
+  /*verilator no_inline_task*/
   case (name)
     "join_collapse", "join_silent", "join_feq_off", "join_refusals", "collapse_last_tone",
         "impulse_all_lines":

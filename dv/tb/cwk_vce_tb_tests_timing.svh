@@ -21,6 +21,7 @@ localparam int unsigned TIMING_FOLD_LINE = 0;
 // against the period the specification gives the symbol.
 task automatic timing_model_period(input longint unsigned access_cycle,
                                    input longint unsigned first_cycle, input bit bus_error);
+  /*verilator no_inline_task*/
   bit late;
   int expected;
 
@@ -36,6 +37,7 @@ endtask
 // Line TIMING_FOLD_LINE back into the fold set through REJOIN and LEAVE,
 // on data symbols that are no fold boundary
 task automatic timing_refold(input int unsigned symbol, input int unsigned tones);
+  /*verilator no_inline_task*/
   line_cmd(CMD_REJOIN, line_set_t'(1 << TIMING_FOLD_LINE));
   send_symbol(symbol + 1, tones, ALL_LINES, DATA_RANDOM);
   wait_traffic();
@@ -45,6 +47,7 @@ task automatic timing_refold(input int unsigned symbol, input int unsigned tones
 endtask
 
 task automatic test_timing_sync_period();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            symbol;
   int unsigned            new_seen;
@@ -145,6 +148,7 @@ endtask
 localparam int TIMING_CMD_ERROR_READ = 3;
 
 task automatic test_timing_cmd_error();
+  /*verilator no_inline_task*/
   longint unsigned        first;
   longint unsigned        rise;
   logic            [31:0] value;
@@ -180,6 +184,7 @@ endtask
 // Dispatch
 // ============================================================================
 task automatic dispatch_timing(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "timing_sync_period": test_timing_sync_period();

@@ -74,6 +74,7 @@ endfunction
 // runs, every line in service
 task automatic chan_bring_up(input int unsigned channel_seed, input int unsigned tones,
                              input int perturb, input bit via_host);
+  /*verilator no_inline_task*/
   logic [DATA_W-1:0] word;
   chan_tones = tones;
   set_sync_log2(4);
@@ -114,6 +115,7 @@ endtask
 // beat silent_from on.
 task automatic send_chan_symbol(input int unsigned symbol, input int silent_from = -1,
                                 input int silent_mask = 0);
+  /*verilator no_inline_task*/
   in_beat_t                 beat;
   bit          [DATA_W-1:0] data;
   bit                       sync;
@@ -140,6 +142,7 @@ endtask
 // A sync symbol of the channel and its pass; the double-precision run takes
 // the same symbol when asked
 task automatic chan_sync(input bit with_double);
+  /*verilator no_inline_task*/
   int unsigned symbol;
   symbol = sync_symbol();
   send_chan_symbol(symbol);
@@ -150,6 +153,7 @@ endtask
 
 // The design's coefficients and taps, read from the RAM models
 task automatic chan_load_design();
+  /*verilator no_inline_task*/
   for (int unsigned t = 0; t < chan_tones; t++) begin
     for (int unsigned w = 0; w < COEF_WORDS; w++) begin
       cwk_chan_load_coef_word(int'(t), int'(w), tb.u_coef_ram.peek(t * COEF_STRIDE + w));
@@ -161,6 +165,7 @@ task automatic chan_load_design();
 endtask
 
 task automatic chan_measure(input line_set_t effective, output real share, output real mean);
+  /*verilator no_inline_task*/
   chan_load_design();
   cwk_chan_set_effective(int'(effective));
   share = cwk_chan_fraction_below(CHAN_DESIGN, TARGET_DB);
@@ -176,6 +181,7 @@ endfunction
 
 // Seeds the impulse gate with three sync symbols of pilots
 task automatic seed_gate_pilots(input int unsigned tones);
+  /*verilator no_inline_task*/
   for (int i = 0; i < SEEDING_SYNCS; i++) begin
     send_symbol(sync_symbol(), tones, ALL_LINES, DATA_PILOT);
     wait_traffic();
@@ -186,6 +192,7 @@ endtask
 // Egress held while a pass runs
 // ----------------------------------------------------------------------------
 task automatic test_pass_backpressure();
+  /*verilator no_inline_task*/
   localparam int HOLD_CYCLES = 20_000;
   int unsigned            tones;
   int                     epoch_before;
@@ -235,6 +242,7 @@ bit feeding = 1'b0;
 longint unsigned source_gaps = 0;
 
 task automatic feed_source(input int unsigned tones);
+  /*verilator no_inline_task*/
   repeat (4) @(posedge tb.clk);
   while (feeding) begin
     if (tb.u_src.pending() < 2 * tones * NUM_BEATS) begin
@@ -246,6 +254,7 @@ task automatic feed_source(input int unsigned tones);
 endtask
 
 task automatic test_b2b_pass_host();
+  /*verilator no_inline_task*/
   int unsigned                  tones;
   int unsigned                  spare;
   int                           epoch_before;
@@ -304,6 +313,7 @@ endtask
 // Sync flags too often, and the period limit
 // ----------------------------------------------------------------------------
 task automatic test_sync_overrun();
+  /*verilator no_inline_task*/
   int unsigned        tones;
   int                 epoch_before;
   int                 passes;
@@ -362,6 +372,7 @@ endtask
 // Tone count raised with lines in service
 // ----------------------------------------------------------------------------
 task automatic test_tone_raise();
+  /*verilator no_inline_task*/
   int unsigned            low;
   int unsigned            middle;
   int unsigned            high;
@@ -403,6 +414,7 @@ endtask
 // A converged line masked for 32 sync symbols, then unmasked
 // ----------------------------------------------------------------------------
 task automatic test_mask_converged();
+  /*verilator no_inline_task*/
   localparam int MASKED_LINE = 5;
   localparam int MASKED_SYNCS = 32;
   localparam int RECOVERY_SYNCS = 16;
@@ -486,6 +498,7 @@ endtask
 // Tracking from a perturbed start against the double-precision run
 // ----------------------------------------------------------------------------
 task automatic test_track_perturbed();
+  /*verilator no_inline_task*/
   localparam int PERTURB = 256;
   localparam int UPDATES = 48;
   int unsigned tones;
@@ -520,6 +533,7 @@ endtask
 // Reset in mid-pass, and transfers in the first cycle after it
 // ----------------------------------------------------------------------------
 task automatic test_reset_mid_pass();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   longint unsigned        start;
   longint unsigned        writes;
@@ -587,6 +601,7 @@ endtask
 // ----------------------------------------------------------------------------
 task automatic robust_run(input bit impulses, input real level_db, output real mean,
                           output real floor_db);
+  /*verilator no_inline_task*/
   real share;
   chan_bring_up(seed + 300, min_int(32, MAX_TONES), 0, 1'b0);
   cwk_chan_dbl_reset(CHAN_IDEAL);
@@ -597,6 +612,7 @@ task automatic robust_run(input bit impulses, input real level_db, output real m
 endtask
 
 task automatic test_robust();
+  /*verilator no_inline_task*/
   localparam int LEAVING_LINE = 3;
   real                clean_mean;
   real                clean_floor;
@@ -678,6 +694,7 @@ endtask
 // Pass length and lane busy at full load
 // ----------------------------------------------------------------------------
 task automatic test_pass_length();
+  /*verilator no_inline_task*/
   localparam int DATA_SYMBOLS = 9;
   longint unsigned        start;
   longint unsigned        sync_end;

@@ -56,6 +56,7 @@ module cwk_pcd_tb_tests;
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] read_data,
                      output bit aborted);
+    /*verilator no_inline_task*/
     bit error;
     while (access_busy) @(posedge tb.clk);
     access_busy = 1'b1;
@@ -66,6 +67,7 @@ module cwk_pcd_tb_tests;
 
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data,
                            input logic [3:0] strobe = 4'hF);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     bit          aborted;
     apb(1'b1, address, data, strobe, unused, aborted);
@@ -86,6 +88,7 @@ module cwk_pcd_tb_tests;
   endfunction
 
   task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     bit aborted;
     apb(1'b0, address, '0, '0, data, aborted);
     if (!aborted) check_read(address, data, last_slverr);
@@ -93,17 +96,20 @@ module cwk_pcd_tb_tests;
 
   // A timing-dependent value, read without a check
   task automatic reg_observe(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     bit aborted;
     apb(1'b0, address, '0, '0, data, aborted);
     if (!aborted && last_slverr) fail($sformatf("read 0x%03h: PSLVERR", address));
   endtask
 
   task automatic set_lines(input line_set_t lines);
+    /*verilator no_inline_task*/
     reg_write(REG_LINE_ENABLE, 32'(lines));
     line_enable = lines & ALL_LINES;
   endtask
 
   task automatic set_tone_count(input int unsigned count);
+    /*verilator no_inline_task*/
     reg_write(REG_TONE_COUNT, 32'(count));
     if (!last_slverr) tone_count = count;
   endtask
@@ -112,6 +118,7 @@ module cwk_pcd_tb_tests;
   // Fill, commits and host reads
   // ==========================================================================
   task automatic wait_fill();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int          polls;
     polls = 0;
@@ -125,6 +132,7 @@ module cwk_pcd_tb_tests;
 
   // Waits until COMMIT_COUNT has caught up with the accepted packets
   task automatic wait_commits(input int unsigned max_cycles = 2_000_000);
+    /*verilator no_inline_task*/
     logic [31:0] count;
     int          expected;
     int          mask;
@@ -146,6 +154,7 @@ module cwk_pcd_tb_tests;
 
   task automatic host_read(input bit ff_ram, input int unsigned address,
                            output logic [DATA_W-1:0] word);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] part;
     int          polls;
@@ -171,6 +180,7 @@ module cwk_pcd_tb_tests;
 
   // Compares the words of both RAMs that the block uses with the model
   task automatic check_images(input int unsigned tones);
+    /*verilator no_inline_task*/
     logic        [DATA_W-1:0] seen;
     logic        [DATA_W-1:0] expected;
     int unsigned              wrong;
@@ -208,6 +218,7 @@ module cwk_pcd_tb_tests;
 
   task automatic send_packet(input int unsigned tone, input int magnitude = 4096,
                              input int max_scale = 2, input packet_kind_e kind = PKT_OK);
+    /*verilator no_inline_task*/
     coef_beat_t beats[$];
     build_packet(rng, tone, take_tag(), magnitude, max_scale, kind, beats);
     foreach (beats[i]) tb.u_coef_src.push(beats[i]);
@@ -215,6 +226,7 @@ module cwk_pcd_tb_tests;
 
   task automatic load_sets(input int unsigned tones, input int magnitude = 4096,
                            input int max_scale = 2);
+    /*verilator no_inline_task*/
     for (int unsigned t = 0; t < tones; t++) send_packet(t, magnitude, max_scale);
     tb.u_coef_src.wait_idle();
     wait_commits();
@@ -232,6 +244,7 @@ module cwk_pcd_tb_tests;
                              input code_kind_e codes = CODES_RANDOM,
                              input frame_kind_e frame = FRAME_OK,
                              input int unsigned error_beat = 0);
+    /*verilator no_inline_task*/
     in_beat_t    beats[$];
     int unsigned symbol;
     symbol = take_symbol();
@@ -244,6 +257,7 @@ module cwk_pcd_tb_tests;
   endtask
 
   task automatic wait_traffic();
+    /*verilator no_inline_task*/
     bit done;
     tb.u_src.wait_idle();
     tb.u_scoreboard.drain(DRAIN_CYCLES, done);
@@ -251,10 +265,12 @@ module cwk_pcd_tb_tests;
   endtask
 
   task automatic wait_beats_in(input longint unsigned count);
+    /*verilator no_inline_task*/
     while (tb.u_scoreboard.beats_in < count && tb.rst_n) @(posedge tb.clk);
   endtask
 
   task automatic wait_packets(input longint unsigned count);
+    /*verilator no_inline_task*/
     while (tb.u_scoreboard.packets_accepted + tb.u_scoreboard.packets_dropped < count && tb.rst_n) begin
       @(posedge tb.clk);
     end
@@ -264,6 +280,7 @@ module cwk_pcd_tb_tests;
   // Reset and interrupt
   // ==========================================================================
   task automatic apply_reset(input int unsigned cycles);
+    /*verilator no_inline_task*/
     #1;
     tb.rst_n = 1'b0;
     repeat (cycles) @(posedge tb.clk);
@@ -274,6 +291,7 @@ module cwk_pcd_tb_tests;
   endtask
 
   task automatic check_irq();
+    /*verilator no_inline_task*/
     int expected;
     repeat (4) @(posedge tb.clk);
     expected = pcd_model_irq();
@@ -282,6 +300,7 @@ module cwk_pcd_tb_tests;
 
   // Counters and status once traffic has drained and packets committed
   task automatic check_counters();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     wait_commits();
     repeat (16) @(posedge tb.clk);
@@ -303,6 +322,7 @@ module cwk_pcd_tb_tests;
   // Dispatch
   // ==========================================================================
   task automatic finish_test();
+    /*verilator no_inline_task*/
     bit done;
     tb.u_src.wait_idle();
     tb.u_scoreboard.drain(DRAIN_CYCLES, done);
@@ -335,6 +355,7 @@ module cwk_pcd_tb_tests;
   endtask
 
   task automatic run(input string name, input int unsigned run_seed);
+    /*verilator no_inline_task*/
     bit found;
     test_name = name;
     seed      = run_seed;

@@ -6,6 +6,7 @@
 // Identity sets on a few tones
 // ----------------------------------------------------------------------------
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   set_tone_count(min_int(8, MAX_TONES));
   set_lines(ALL_LINES);
   send_symbol();
@@ -18,6 +19,7 @@ endtask
 // Reset values, access types and refused writes
 // ----------------------------------------------------------------------------
 task automatic test_reg_access();
+  /*verilator no_inline_task*/
   logic [11:0] read_only[] = '{
       REG_ID,
       REG_BUILD,
@@ -144,6 +146,7 @@ endtask
 // the identity fill
 // ----------------------------------------------------------------------------
 task automatic test_reg_first_cycle();
+  /*verilator no_inline_task*/
   logic     [31:0] value;
   bit              aborted;
   in_beat_t        beats   [$];
@@ -224,6 +227,7 @@ endtask
 // Identity sets
 // ----------------------------------------------------------------------------
 task automatic test_identity();
+  /*verilator no_inline_task*/
   set_tone_count(min_int(16, MAX_TONES));
   set_lines(ALL_LINES);
   send_symbol();
@@ -239,6 +243,7 @@ endtask
 // Random sets, masks and codes
 // ----------------------------------------------------------------------------
 task automatic test_random_coef();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(32, MAX_TONES);
   set_tone_count(tones);
@@ -259,6 +264,7 @@ endtask
 // Every modulo code on every line
 // ----------------------------------------------------------------------------
 task automatic test_modulo_codes();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(32, MAX_TONES);
   set_tone_count(tones);
@@ -274,6 +280,7 @@ endtask
 // Sync symbols and CTRL.LINEAR precode every line linearly
 // ----------------------------------------------------------------------------
 task automatic test_sync_linear();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -286,6 +293,7 @@ task automatic test_sync_linear();
 endtask
 
 task automatic test_ctrl_linear();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -306,6 +314,7 @@ endtask
 // write lands a few beats before, at, or just after each boundary.
 // ----------------------------------------------------------------------------
 task automatic test_line_boundary();
+  /*verilator no_inline_task*/
   int unsigned     tones;
   int unsigned     symbols;
   longint unsigned boundary;
@@ -341,6 +350,7 @@ endtask
 // 143,750 cycles a symbol, the write landing two beats before each boundary
 // ----------------------------------------------------------------------------
 task automatic test_line_full_load();
+  /*verilator no_inline_task*/
   int unsigned     tones;
   longint unsigned boundary;
   line_set_t       lines;
@@ -369,6 +379,7 @@ endtask
 // A sync symbol right after a data symbol, back to back, bit-exact
 // ----------------------------------------------------------------------------
 task automatic test_sync_after_data();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -388,6 +399,7 @@ endtask
 // Malformed symbols of every kind, each followed by a clean one
 // ----------------------------------------------------------------------------
 task automatic test_malformed();
+  /*verilator no_inline_task*/
   int unsigned tones;
   int unsigned total;
   tones = min_int(8, MAX_TONES);
@@ -429,6 +441,7 @@ endtask
 // Tone count changes at symbol boundaries
 // ----------------------------------------------------------------------------
 task automatic test_tone_count();
+  /*verilator no_inline_task*/
   int unsigned counts[] = '{1, 3, 2, 4, 1};
   logic [31:0] value;
   load_sets(min_int(8, MAX_TONES), 8192, 2);
@@ -458,6 +471,7 @@ endtask
 // Egress backpressure while sets commit
 // ----------------------------------------------------------------------------
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -482,6 +496,7 @@ endtask
 // Full-scale and all-zero inputs
 // ----------------------------------------------------------------------------
 task automatic test_full_scale();
+  /*verilator no_inline_task*/
   int unsigned tones;
   logic [31:0] value;
   tones = min_int(16, MAX_TONES);
@@ -509,6 +524,7 @@ endtask
 // after it
 // ----------------------------------------------------------------------------
 task automatic test_reset_traffic();
+  /*verilator no_inline_task*/
   int unsigned tones;
   logic [31:0] value;
   bit          aborted;
@@ -551,6 +567,7 @@ endtask
 // write's access phase ends to a few after, so the two meet in one cycle in
 // some trials; the model applies such a write from the next symbol.
 task automatic test_config_race();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(4, MAX_TONES);
   set_tone_count(tones);

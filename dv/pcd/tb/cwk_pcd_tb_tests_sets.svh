@@ -7,6 +7,7 @@
 // ----------------------------------------------------------------------------
 // Queues the beats of a symbol from index first up to, not including, last
 task automatic push_beats(ref in_beat_t beats[$], input int first, input int last);
+  /*verilator no_inline_task*/
   for (int i = first; i < last && i < beats.size(); i++) tb.u_src.push(beats[i]);
 endtask
 
@@ -15,6 +16,7 @@ endtask
 // waits for the tone in flight.
 task automatic packet_behind_first_beat(ref in_beat_t beats[$], input int unsigned tone,
                                         input int unsigned sent);
+  /*verilator no_inline_task*/
   longint unsigned packets;
   longint unsigned target;
   int              upto;
@@ -32,6 +34,7 @@ endtask
 // pending for that tone
 // ----------------------------------------------------------------------------
 task automatic test_frame_in_flight();
+  /*verilator no_inline_task*/
   int unsigned tones;
   frame_kind_e kinds[] = '{FRAME_WRONG_GROUP, FRAME_EARLY_LAST, FRAME_RESTART, FRAME_WRONG_TONE,
                            FRAME_MASK_CHANGE};
@@ -71,6 +74,7 @@ endtask
 // A packet for a tone in flight, and two packets for one tone back to back
 // ----------------------------------------------------------------------------
 task automatic test_packet_flight();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(8, MAX_TONES);
   set_tone_count(tones);
@@ -92,6 +96,7 @@ task automatic test_packet_flight();
 endtask
 
 task automatic test_packet_b2b();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(8, MAX_TONES);
   set_tone_count(tones);
@@ -121,6 +126,7 @@ endtask
 // Packets cut short, missing TLAST, bad tone, bad order
 // ----------------------------------------------------------------------------
 task automatic test_packet_faults();
+  /*verilator no_inline_task*/
   int unsigned  tones;
   logic  [31:0] value;
   packet_kind_e kinds[] = '{PKT_SHORT, PKT_NO_LAST, PKT_BAD_TONE, PKT_BAD_ORDER};
@@ -158,6 +164,7 @@ endtask
 // Packets streaming during traffic, with faults and backpressure
 // ----------------------------------------------------------------------------
 task automatic test_packet_traffic();
+  /*verilator no_inline_task*/
   int unsigned tones;
   tones = min_int(16, MAX_TONES);
   set_tone_count(tones);
@@ -188,6 +195,7 @@ endtask
 // Commit length and the hold of the tone's first beat
 // ----------------------------------------------------------------------------
 task automatic test_commit_hold();
+  /*verilator no_inline_task*/
   int unsigned     tones;
   longint unsigned worst_hold;
   longint unsigned commit_max;
@@ -269,6 +277,7 @@ endtask
 // Host reads of both RAMs, idle and under traffic
 // ----------------------------------------------------------------------------
 task automatic test_host_read();
+  /*verilator no_inline_task*/
   int unsigned       tones;
   logic [DATA_W-1:0] word;
   logic [31:0]       value;
@@ -321,6 +330,7 @@ endtask
 // so the beat is accepted before, with or after the packet's last beat; the
 // model orders the two within a cycle as the specification does.
 task automatic test_commit_race();
+  /*verilator no_inline_task*/
   int unsigned tones;
   int unsigned same_cycle;
   tones      = min_int(8, MAX_TONES);

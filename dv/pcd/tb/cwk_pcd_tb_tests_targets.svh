@@ -9,6 +9,7 @@
 // counters are cleared at the first beat of symbol 1 and read at the first
 // beat of symbol 4, while the refresh streams from symbol 1 on.
 task automatic test_full_load();
+  /*verilator no_inline_task*/
   localparam int SYMBOLS = 6;
   int unsigned     tones;
   longint unsigned refresh_start;
@@ -112,6 +113,7 @@ endtask
 // Latency from the first beat in to the last beat out
 // ----------------------------------------------------------------------------
 task automatic test_latency();
+  /*verilator no_inline_task*/
   src_mode_e   modes [] = '{SRC_BACK_TO_BACK, SRC_FULL_LOAD, SRC_BEAT_LIMITS};
   string       names [] = '{"b2b", "full_load", "beat_limits"};
   int unsigned     tones;
@@ -162,6 +164,7 @@ endtask
 // Accuracy on synthetic channels through the double-precision library
 // ----------------------------------------------------------------------------
 task automatic test_accuracy();
+  /*verilator no_inline_task*/
   localparam int SYMBOLS = 8;
   int unsigned     tones;
   int              beats;
