@@ -9,16 +9,22 @@ draw  Picks lines of each named unit with shuf from a fixed random source,
       operator of the fixed list that matches. Rows are only appended.
 run   Applies each selected row to a copy of the tree and runs the unit's
       test command there. A row is killed when its test fails. A mutated
-      design that does not build is reported as a build error, never as a
-      kill.
+      design that does not build is reported as a build error, and a run
+      that reaches its wall-clock limit as a time-out, never as a kill.
+reference
+      Runs one test command in an unmutated copy and writes its time in
+      seconds, from which each row of that command takes its limit.
 """
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -27,7 +33,12 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
-RUN_TIMEOUT = 900
+# A row's limit is a wide margin over the unmutated run of its command, so
+# that a loaded machine does not end a row. A hung mutant is ended by its
+# testbench's cycle watchdog long before this.
+LIMIT_FACTOR = 4
+LIMIT_FLOOR = 600
+REFERENCE_TIMEOUT = 3600
 # A test command exits with this status when its tests reached no verdict,
 # which is no kill.
 NO_VERDICT = 125
@@ -177,6 +188,22 @@ def draw(args):
     print(f"drew {len(new_rows)} rows")
 
 
+def row_commands():
+    """Test command of every row, by row id."""
+    units = unit_table()
+    row_tests = {row["id"]: row["command"] for row in read_rows(
+        ROW_TESTS, ["id", "command"])}
+    return {row["id"]: row_tests.get(row["id"], units[row["unit"]]["command"])
+            for row in read_rows(TABLE, COLUMNS)}
+
+
+def command_key(command):
+    # A list of tests to run first orders the tests but does not change
+    # the set, so commands that differ only there share one reference.
+    plain = re.sub(r'\b\w+_FIRST="[^"]*"', "", command)
+    return hashlib.sha1(" ".join(plain.split()).encode()).hexdigest()[:8]
+
+
 def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     listed = subprocess.run(
@@ -208,7 +235,7 @@ def apply_row(row, text):
     return "".join(lines)
 
 
-def run_one(row, command):
+def run_one(row, command, limit):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(work)
     target = os.path.join(work, row["file"])
@@ -218,8 +245,8 @@ def run_one(row, command):
         return row, "line gone"
     with open(target, "w") as handle:
         handle.write(mutated)
-    verdict = run_in_copy(work, command, open(work + ".log", "w"),
-                          row["file"])
+    with open(work + ".log", "w") as log:
+        verdict = run_in_copy(work, command, log, limit, row["file"])
     # The copy and its build take several hundred megabytes; only the log
     # is kept, next to where the copy was, unless the row survived.
     if verdict != "SURVIVED":
@@ -227,7 +254,24 @@ def run_one(row, command):
     return row, verdict
 
 
-def run_in_copy(work, command, log, path="rtl/"):
+def run_command(work, command, log, limit):
+    """Exit status of the command, or None when it reached its limit.
+
+    The command runs in a process group of its own, and the whole group is
+    ended at the limit, so that no make or compiler outlives the copy.
+    """
+    process = subprocess.Popen(["bash", "-c", command], cwd=work, stdout=log,
+                               stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def run_in_copy(work, command, log, limit, path="rtl/"):
     file_list, top = next((listed, name) for prefix, listed, name in BLOCKS
                           if path.startswith(prefix))
     built = subprocess.run(
@@ -236,19 +280,15 @@ def run_in_copy(work, command, log, path="rtl/"):
         cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return "build error"
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=work,
-                                stdout=log, stderr=subprocess.STDOUT,
-                                timeout=RUN_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return "time-out"
-    if result.returncode == NO_VERDICT:
+    status = run_command(work, command, log, limit)
+    if status is None:
+        return f"time-out after {limit:.0f} s"
+    if status == NO_VERDICT:
         return "no verdict"
-    return "killed" if result.returncode != 0 else "SURVIVED"
+    return "killed" if status != 0 else "SURVIVED"
 
 
 def run(args):
-    units = unit_table()
     waived = {row["id"]: row["reason"] for row in read_rows(
         WAIVERS, ["id", "reason"])}
     # rows that scripts/mutant_equiv.py proved equivalent to the design
@@ -262,12 +302,23 @@ def run(args):
         return 1
     # A row may name a test of its own where the unit's test cannot see the
     # fault, for example a primitive whose flag only the canceller uses.
-    row_tests = {row["id"]: row["command"] for row in read_rows(
-        ROW_TESTS, ["id", "command"])}
+    commands = row_commands()
+    limits = {}
+    for row in rows:
+        key = command_key(commands[row["id"]])
+        path = os.path.join(args.references, f"reference_{key}.time")
+        try:
+            with open(path) as handle:
+                seconds = float(handle.read())
+        except (OSError, ValueError):
+            print(f"mutant {row['id']:>3} {row['unit']:<13} no unmutated "
+                  f"run time in {path}")
+            return 1
+        limits[row["id"]] = LIMIT_FACTOR * seconds + LIMIT_FLOOR
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, row_tests.get(
-                    row["id"], units[row["unit"]]["command"]))
+        jobs = [pool.submit(run_one, row, commands[row["id"]],
+                            limits[row["id"]])
                 for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict = job.result()
@@ -283,6 +334,35 @@ def run(args):
     return 1 if failed else 0
 
 
+def keys(args):
+    for row_id, command in row_commands().items():
+        print(f"{row_id}={command_key(command)}")
+    return 0
+
+
+def reference(args):
+    commands = {command_key(command): command
+                for command in row_commands().values()}
+    if args.key not in commands:
+        print(f"no row runs a command with key {args.key}")
+        return 1
+    command = commands[args.key]
+    work = os.path.join(ROOT, "build", "mutants", f"reference_{args.key}")
+    copy_tree(work)
+    print(f"command: {command}", flush=True)
+    start = time.monotonic()
+    status = run_command(work, command, sys.stdout, REFERENCE_TIMEOUT)
+    seconds = time.monotonic() - start
+    shutil.rmtree(work, ignore_errors=True)
+    if status != 0:
+        print(f"unmutated run ended with {status} after {seconds:.0f} s")
+        return 1
+    with open(args.out, "w") as handle:
+        handle.write(f"{seconds:.1f}\n")
+    print(f"unmutated run passed in {seconds:.0f} s")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -293,12 +373,18 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--references",
+                            default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("units", nargs="*")
+    sub.add_parser("keys")
+    reference_parser = sub.add_parser("reference")
+    reference_parser.add_argument("--key", required=True)
+    reference_parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"run": run, "keys": keys, "reference": reference}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -13,12 +13,34 @@ MUTANT_VERDICTS := $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)
 
 .PHONY: mutant-equiv
 
-# The copy's unit test joins this make's job slots.
-$(MUTANT_DIR)/%.verdict: FORCE
+# Each row's test command first runs once in an unmutated copy. It must pass
+# there, and its time sets the wall-clock limit of every row it serves.
+MUTANT_KEYS := $(shell python3 scripts/mutants.py keys)
+mutant_key   = $(patsubst $(1)=%,%,$(filter $(1)=%,$(MUTANT_KEYS)))
+
+# The copy's test joins this make's job slots. The recipes are marked to run
+# under make -n for that, so a dry run only prints what it would run.
+MUTANT_DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
+$(MUTANT_DIR)/reference_%.time: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	+@if [ -n "$(MUTANT_DRY_RUN)" ]; then \
+	  echo "python3 scripts/mutants.py reference --key $* --out $@"; \
+	elif python3 scripts/mutants.py reference --key $* --out $@ > $(@D)/reference_$*.log 2>&1; then \
+	  echo "mutant reference $*: $$(tail -n 1 $(@D)/reference_$*.log)"; \
+	else \
+	  echo "mutant reference $* FAILED"; tail -n 5 $(@D)/reference_$*.log; exit 1; \
+	fi
+
+$(MUTANT_DIR)/%.verdict: $$(MUTANT_DIR)/reference_$$(call mutant_key,$$*).time FORCE
 	@mkdir -p $(@D)
-	+@rc=0; python3 scripts/mutants.py run --ids $* --jobs 1 > $@.tmp 2>&1 || rc=$$?; \
-	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
-	grep -h "^mutant " $@ || echo "mutant $* ended without a verdict"
+	+@if [ -n "$(MUTANT_DRY_RUN)" ]; then \
+	  echo "python3 scripts/mutants.py run --ids $* --jobs 1"; \
+	else \
+	  rc=0; python3 scripts/mutants.py run --ids $* --jobs 1 > $@.tmp 2>&1 || rc=$$?; \
+	  echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; \
+	  grep -h "^mutant " $@ || echo "mutant $* ended without a verdict"; \
+	fi
 
 # Every line of dv/mutants/equivalent.tsv is a proof of its own, named by its
 # line number, and must prove its row again.
