@@ -17,6 +17,14 @@ ifeq ($(filter -j% --jobserver-auth=%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(NPROC) --output-sync=target
 endif
 
+# Verilator's makefiles put OBJCACHE before every compile. The cache lies in
+# the build folder, so that it works with an empty HOME, and mutant copies and
+# further builds recompile only the files that changed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # SIM selects the simulator of test-one: verilator, or the event simulator
 # named in the tools include.
 SIM  ?= verilator
