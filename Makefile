@@ -127,15 +127,17 @@ COV_EXCLUSIONS := dv/coverage/exclusions.vlt
 COV_SOURCES    := dv/coverage/cwk_vce_cover.sv $(COV_LIST) $(COV_EXCLUSIONS)
 COV_DATA_DIR   := $(BUILD_DIR)/cov/data
 
+# The C++ of the model's evaluation is compiled at -O1, which builds faster
+# than Verilator's default of -Os and runs the long tests no slower.
+SIM_OPT := -O1
+
 VERILATOR_SIM := verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
                  --x-initial unique --x-assign unique --top-module tb -O3 \
                  --coverage-line --coverage-user \
                  --output-split 20000 --output-split-cfuncs 2000
 
-# Where a run makes these builds, every other part waits for them.
-# Verilator cannot split the testbench's test process, so each build holds
-# one large C++ file, the longest job of the run, which must not queue behind
-# the other parts for a job slot.
+# Where a run makes these builds, every other part waits for them, because
+# most top-level runs need one and their compiles fill every job slot.
 TEST_BUILDS := $(CONFIGS:%=$(TB_DIR)/vl_%/Vtb)
 ifneq ($(filter test coverage,$(MAKECMDGOALS)),)
 BUILDS_FIRST := $(TEST_BUILDS)
@@ -148,7 +150,7 @@ $(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES) $(MODEL_LIB)
 	  -f $(LIST_$*) -f $(CHK_LIST) -f $(COV_LIST) -f $(TB_LIST) $(abspath $(MODEL_LIB)) \
 	  -Mdir $(@D) -o Vtb > $(TB_DIR)/vl_$*.build.log 2>&1 \
 	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
-	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb >> $(TB_DIR)/vl_$*.build.log 2>&1 \
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb OPT_FAST=$(SIM_OPT) >> $(TB_DIR)/vl_$*.build.log 2>&1 \
 	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
 
 # ============================================================================

@@ -130,16 +130,23 @@ pcd-model-test: $(PCD_MODEL_BUILD)/model_selftest
 # ============================================================================
 # Testbench builds
 # ============================================================================
-PCD_VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
-                     --x-initial unique --x-assign unique --top-module tb -O3
+# Verilator splits the C++ into many files, and the make that compiles them
+# shares the job slots of the make that runs this one.
+PCD_SIM_OPT       ?= -O1
+PCD_VERILATOR_SIM := verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
+                     --x-initial unique --x-assign unique --top-module tb -O3 \
+                     --output-split 20000 --output-split-cfuncs 2000
 
 $(PCD_BUILD_DIR)/vl_%/Vtb: $(PCD_RTL_SOURCES) $(PCD_TB_SOURCES) $(PCD_MODEL_LIB)
 	@mkdir -p $(@D)
 	@echo "build: precoder testbench for $* in verilator"
 	@$(PCD_VERILATOR_SIM) $(PCD_DEFINES_$*) $(PCD_RTL_WAIVERS) $(PCD_TB_WAIVERS) \
 	  -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) $(abspath $(PCD_MODEL_LIB)) -LDFLAGS -lm \
-	  -Mdir $(@D) -o Vtb -j $(PCD_NPROC) \
-	  > $(PCD_BUILD_DIR)/vl_$*.build.log 2>&1 || (tail -40 $(PCD_BUILD_DIR)/vl_$*.build.log; exit 1)
+	  -Mdir $(@D) -o Vtb > $(PCD_BUILD_DIR)/vl_$*.build.log 2>&1 \
+	  || (tail -40 $(PCD_BUILD_DIR)/vl_$*.build.log; exit 1)
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb OPT_FAST=$(PCD_SIM_OPT) \
+	  >> $(PCD_BUILD_DIR)/vl_$*.build.log 2>&1 \
+	  || (tail -40 $(PCD_BUILD_DIR)/vl_$*.build.log; exit 1)
 
 .PHONY: pcd-build
 pcd-build: $(foreach config,$(PCD_TEST_CONFIGS),$(PCD_BUILD_DIR)/vl_$(config)/Vtb)
@@ -204,12 +211,12 @@ pcd-test-one:
 	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk $(PCD_LOG_DIR)/pcd.$(TEST).$(CFG).$(SIM).$(SEED).log
 	@tail -5 $(PCD_LOG_DIR)/pcd.$(TEST).$(CFG).$(SIM).$(SEED).log
 
-# Builds run one at a time and tests two at a time. Known failures are
+# Builds and tests run two jobs at a time. Known failures are
 # counted as failed and reported, but do not fail the target.
 .PHONY: pcd-test
 pcd-test:
 	@mkdir -p $(dir $(PCD_RESULTS))
-	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k pcd-build || true
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k -j $(PCD_NPROC) pcd-build || true
 	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k -j $(PCD_NPROC) \
 	  $(call pcd_entry_logs,$(PCD_TEST_ENTRIES)) || true
 	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_RESULTS) $(PCD_TEST_ENTRIES)
