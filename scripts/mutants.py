@@ -291,7 +291,7 @@ def run_in_copy(work, command, log, limit, path="rtl/"):
 def run(args):
     waived = {row["id"]: row["reason"] for row in read_rows(
         WAIVERS, ["id", "reason"])}
-    # rows that scripts/mutant_equiv.py proved equivalent to the design
+    # rows proved equivalent by the targets of dv/mutants/equivalent.tsv
     proved = {row["id"] for row in read_rows(
         EQUIVALENT, ["id", "command", "result"])}
     rows = [row for row in read_rows(TABLE, COLUMNS)
