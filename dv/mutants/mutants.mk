@@ -17,6 +17,7 @@ MUTANT_VERDICTS := $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)
 # there, and its time sets the wall-clock limit of every row it serves.
 MUTANT_KEYS := $(shell python3 scripts/mutants.py keys)
 mutant_key   = $(patsubst $(1)=%,%,$(filter $(1)=%,$(MUTANT_KEYS)))
+MUTANT_REFERENCES := $(sort $(foreach entry,$(MUTANT_KEYS),$(MUTANT_DIR)/reference_$(lastword $(subst =, ,$(entry))).time))
 
 # The copy's test joins this make's job slots. The recipes are marked to run
 # under make -n for that, so a dry run only prints what it would run.
