@@ -45,12 +45,12 @@ RTL_MIN_LIST := rtl/cwk_vce_min.f
 CHK_LIST     := rtl/cwk_vce_chk.f
 TB_LIST      := dv/tb/cwk_vce_tb.f
 RTL_WAIVERS  := rtl/cwk_vce_lint.vlt
-TB_WAIVERS   := dv/tb/cwk_vce_tb.vlt dv/tb/cwk_vce_tb_tasks.vlt
+TB_WAIVERS   := dv/common/cwk_tb.vlt dv/tb/cwk_vce_tb.vlt dv/tb/cwk_vce_tb_tasks.vlt
 TEST_LIST    := dv/tests/tests.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
 RTL_SOURCES   := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) $(RTL_WAIVERS)
-TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) $(TB_WAIVERS)
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv) $(TB_WAIVERS)
 MODEL_C       := $(wildcard dv/model/cwk_vce_model*.c)
 MODEL_SOURCES := $(MODEL_C) $(wildcard dv/model/*.h)
 

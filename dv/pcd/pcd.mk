@@ -20,14 +20,14 @@ PCD_RTL_LIST     := rtl/cwk_pcd.f
 PCD_CHK_LIST     := $(wildcard rtl/cwk_pcd_chk.f)
 PCD_TB_LIST      := dv/pcd/tb/cwk_pcd_tb.f
 PCD_RTL_WAIVERS  := rtl/cwk_pcd_lint.vlt
-PCD_TB_WAIVERS   := dv/pcd/tb/cwk_pcd_tb.vlt dv/pcd/tb/cwk_pcd_tb_tasks.vlt
+PCD_TB_WAIVERS   := dv/common/cwk_tb.vlt dv/pcd/tb/cwk_pcd_tb.vlt dv/pcd/tb/cwk_pcd_tb_tasks.vlt
 PCD_TEST_LIST    := dv/pcd/tests/tests.txt
 PCD_KNOWN_ISSUES ?= dv/tests/known_issues.txt
 
 PCD_RTL_SOURCES   := $(wildcard rtl/cwk_pcd*.sv rtl/cwk_pcd*.f rtl/chk/cwk_pcd*.sv) \
                      rtl/cwk_cmul.sv rtl/cwk_fifo_sync.sv rtl/cwk_ram_1r1w.sv \
                      rtl/cwk_reset_sync.sv rtl/cwk_round_sat.sv $(PCD_RTL_WAIVERS)
-PCD_TB_SOURCES    := $(wildcard dv/pcd/tb/*.sv dv/pcd/tb/*.svh dv/pcd/tb/*.f) $(PCD_TB_WAIVERS)
+PCD_TB_SOURCES    := $(wildcard dv/pcd/tb/*.sv dv/pcd/tb/*.svh dv/pcd/tb/*.f dv/common/*.sv) $(PCD_TB_WAIVERS)
 PCD_MODEL_DIR     := dv/pcd/model
 PCD_MODEL_CORE    := $(PCD_MODEL_DIR)/cwk_pcd_model.c $(PCD_MODEL_DIR)/cwk_pcd_model_regs.c
 PCD_CHAN_C        ?= $(PCD_MODEL_DIR)/cwk_pcd_chan.c

@@ -147,7 +147,20 @@ module tb;
   // ==========================================================================
   // Stream, register and checking agents
   // ==========================================================================
-  cwk_vce_tb_axis_src u_src (
+  cwk_tb_axis_src #(
+    .BEAT_T      (in_beat_t),
+    .DATA_W      (DATA_W),
+    .TUSER_W     (TUSER_IN_W),
+    .BASE_W      ($bits(tuser_in_t)),
+    .GROUP_W     (GROUP_W),
+    .TONE_W      (TUSER_TONE_W),
+    .GROUPS      (NUM_BEATS),
+    .BEAT_LIMIT_1(BEAT_LIMIT_1),
+    .BEAT_LIMIT_2(BEAT_LIMIT_2),
+    .BEAT_LIMIT_3(BEAT_LIMIT_3),
+    .PACE_SHORT  (PACE_SHORT),
+    .PACE_LONG   (PACE_LONG)
+  ) u_src (
     .clk   (clk),
     .rst_n (rst_n),
     .tvalid(s_axis_tvalid),
@@ -157,7 +170,10 @@ module tb;
     .tlast (s_axis_tlast)
   );
 
-  cwk_vce_tb_axis_sink u_sink (
+  cwk_tb_axis_sink #(
+    .DATA_W (DATA_W),
+    .TUSER_W(TUSER_OUT_W)
+  ) u_sink (
     .clk   (clk),
     .rst_n (rst_n),
     .tvalid(m_axis_tvalid),
@@ -167,7 +183,9 @@ module tb;
     .tlast (m_axis_tlast)
   );
 
-  cwk_vce_tb_apb u_apb (
+  cwk_tb_apb #(
+    .SETTLE_CYCLES(16)
+  ) u_apb (
     .clk    (clk),
     .rst_n  (rst_n),
     .psel   (psel),

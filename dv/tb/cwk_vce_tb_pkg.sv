@@ -7,6 +7,27 @@ package cwk_vce_tb_pkg;
   import cwk_vce_pkg::*;
 
   // --------------------------------------------------------------------------
+  // Shared modes and generator
+  // --------------------------------------------------------------------------
+  // Each name is imported by itself, so that the export passes it on to the
+  // tests that import this package.
+  import cwk_tb_pkg::src_mode_e;
+  import cwk_tb_pkg::SRC_BACK_TO_BACK;
+  import cwk_tb_pkg::SRC_FULL_LOAD;
+  import cwk_tb_pkg::SRC_RANDOM_GAPS;
+  import cwk_tb_pkg::SRC_BEAT_LIMITS;
+  import cwk_tb_pkg::sink_mode_e;
+  import cwk_tb_pkg::SINK_ALWAYS;
+  import cwk_tb_pkg::SINK_RANDOM;
+  import cwk_tb_pkg::SINK_LONG_STALLS;
+  import cwk_tb_pkg::rng_t;
+  import cwk_tb_pkg::rng_seed;
+  import cwk_tb_pkg::rng_next;
+  import cwk_tb_pkg::rng_below;
+  import cwk_tb_pkg::rng_range;
+  export cwk_tb_pkg::*;
+
+  // --------------------------------------------------------------------------
   // Stream beats as the bus carries them
   // --------------------------------------------------------------------------
   typedef struct packed {
@@ -21,22 +42,6 @@ package cwk_vce_tb_pkg;
     logic [DATA_W-1:0]      data;
   } out_beat_t;
 
-  // --------------------------------------------------------------------------
-  // Source and sink modes
-  // --------------------------------------------------------------------------
-  typedef enum int {
-    SRC_BACK_TO_BACK = 0,
-    SRC_FULL_LOAD    = 1,
-    SRC_RANDOM_GAPS  = 2,
-    SRC_BEAT_LIMITS  = 3
-  } src_mode_e;
-
-  typedef enum int {
-    SINK_ALWAYS      = 0,
-    SINK_RANDOM      = 1,
-    SINK_LONG_STALLS = 2
-  } sink_mode_e;
-
   // Latest acceptance of beats 1 to 3 of a tone after beat 0
   localparam int BEAT_LIMIT_1 = 34;
   localparam int BEAT_LIMIT_2 = 49;
@@ -49,38 +54,6 @@ package cwk_vce_tb_pkg;
   localparam int LATENCY_LIMIT = 96;
   localparam int SYMBOL_CYCLES = 143_750;
   localparam int LANE_BUSY_LIMIT = 90;
-
-  // --------------------------------------------------------------------------
-  // Seeded generator
-  // --------------------------------------------------------------------------
-  // Every module keeps its own state, so stimulus does not depend on the
-  // order in which a simulator runs processes.
-  typedef logic [63:0] rng_t;
-
-  function automatic rng_t rng_seed(input int unsigned seed, input int unsigned stream);
-    return {seed, stream ^ 32'h9E37_79B9} ^ 64'hD1B5_4A32_D192_ED03;
-  endfunction
-
-  function automatic logic [31:0] rng_next(ref rng_t state);
-    logic [63:0] z;
-    state = state + 64'h9E37_79B9_7F4A_7C15;
-    z     = state;
-    z     = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-    z     = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
-    z     = z ^ (z >> 31);
-    return z[63:32];
-  endfunction
-
-  function automatic int unsigned rng_below(ref rng_t state, input int unsigned bound);
-    if (bound == 0) return 0;
-    return rng_next(state) % bound;
-  endfunction
-
-  function automatic int rng_range(ref rng_t state, input int low, input int high);
-    int unsigned span;
-    span = high - low + 1;
-    return low + int'(rng_below(state, span));
-  endfunction
 
   // --------------------------------------------------------------------------
   // Sideband packing

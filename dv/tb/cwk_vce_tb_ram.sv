@@ -1,5 +1,5 @@
 // ============================================================================
-// cwk_vce_tb_ram.sv : 1R1W SRAM model with two-cycle read
+// cwk_vce_tb_ram.sv : SRAM model loaded from the canceller model
 // ============================================================================
 
 module cwk_vce_tb_ram #(
@@ -21,94 +21,43 @@ module cwk_vce_tb_ram #(
 
   localparam int DEPTH = 1 << ADDR_W;
 
-  logic            [DATA_W-1:0] mem         [DEPTH];
-  logic            [DATA_W-1:0] rd_stage;
+  cwk_tb_ram #(
+    .ADDR_W       (ADDR_W),
+    .DATA_W       (DATA_W),
+    .RELEASE_CHECK(1'b1)
+  ) u_ram (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data)
+  );
 
-  longint unsigned              read_count;
-  longint unsigned              write_count;
+  longint unsigned read_count;
+  longint unsigned write_count;
 
-  // --------------------------------------------------------------------------
-  // Array
-  // --------------------------------------------------------------------------
-  // Data of a cycle without a read is unknown, so a client that uses it
-  // shows up in a four-state run.
-  // The write is blocking and follows the read, so a read of the word
-  // written in the same cycle returns the old data.
-  always @(posedge clk) begin
-    rd_data <= rd_stage;
-    if (rd_en) begin
-      rd_stage <= mem[rd_addr];
-    end else begin
-      rd_stage <= 'x;
-    end
-    if (wr_en) begin
-      mem[wr_addr] = wr_data;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_en) read_count <= read_count + 1;
-    if (wr_en) write_count <= write_count + 1;
-  end
+  assign read_count  = u_ram.read_count;
+  assign write_count = u_ram.write_count;
 
   // --------------------------------------------------------------------------
   // Contents from the model
   // --------------------------------------------------------------------------
   task automatic load_init();
     for (int unsigned address = 0; address < DEPTH; address++) begin
-      mem[address] = model_ram_init_word(RAM_ID, address);
+      u_ram.poke(address, model_ram_init_word(RAM_ID, address));
     end
-    read_count  = 0;
-    write_count = 0;
+    u_ram.clear_counts();
   endtask
 
   function automatic logic [DATA_W-1:0] peek(input int unsigned address);
-    return mem[address];
+    return u_ram.peek(address);
   endfunction
 
   function automatic void poke(input int unsigned address, input logic [DATA_W-1:0] word);
-    mem[address] = word;
+    u_ram.poke(address, word);
   endfunction
-
-  // Reset checks start at the second edge of a reset, because a two-state
-  // run that starts with the internal reset already low clears a flop only
-  // at a clock edge.
-  bit reset_held = 1'b0;
-
-  always @(posedge clk or posedge rst_n) begin
-    if (rst_n) reset_held <= 1'b0;
-    else reset_held <= 1'b1;
-  end
-
-  // --------------------------------------------------------------------------
-  // Port checks
-  // --------------------------------------------------------------------------
-  a_no_read_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_held |-> !rd_en)
-  else $error("%m: read enable high in reset");
-
-  a_no_write_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_held |-> !wr_en)
-  else $error("%m: write enable high in reset");
-
-  a_no_enable_at_release :
-  assert property (@(posedge clk) $rose(rst_n) |-> !rd_en && !wr_en)
-  else $error("%m: RAM enable high in the first cycle after reset");
-
-  a_known_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      rd_en
-  ) && (!rd_en || !$isunknown(
-      rd_addr
-  )))
-  else $error("%m: unknown read enable or address");
-
-  a_known_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      wr_en
-  ) && (!wr_en || !$isunknown(
-      {wr_addr, wr_data}
-  )))
-  else $error("%m: unknown write enable, address or data");
 
 endmodule

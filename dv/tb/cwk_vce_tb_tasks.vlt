@@ -13,4 +13,4 @@ lint_off -rule IMPURE -file "*dv/tb/cwk_vce_tb_tests*"
 // The RAM models clear their access counts with a blocking write from a task
 // that an out-of-line test task calls, while a clocked process counts with
 // nonblocking writes. The clear happens between clock edges.
-lint_off -rule BLKANDNBLK -file "*dv/tb/cwk_vce_tb_ram.sv" -match "*_count*"
+lint_off -rule BLKANDNBLK -file "*dv/common/cwk_tb_ram.sv" -match "*_count*"

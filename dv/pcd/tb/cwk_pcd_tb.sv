@@ -119,7 +119,7 @@ module tb;
   // ==========================================================================
   // Memories
   // ==========================================================================
-  cwk_pcd_tb_ram #(
+  cwk_tb_ram #(
     .ADDR_W(FB_ADDR_W),
     .DATA_W(DATA_W)
   ) u_fb_ram (
@@ -133,7 +133,7 @@ module tb;
     .wr_data(fb_ram_wr_data)
   );
 
-  cwk_pcd_tb_ram #(
+  cwk_tb_ram #(
     .ADDR_W(FF_ADDR_W),
     .DATA_W(DATA_W)
   ) u_ff_ram (
@@ -150,7 +150,20 @@ module tb;
   // ==========================================================================
   // Stream, register and checking agents
   // ==========================================================================
-  cwk_pcd_tb_axis_src u_src (
+  cwk_tb_axis_src #(
+    .BEAT_T      (in_beat_t),
+    .DATA_W      (DATA_W),
+    .TUSER_W     (TUSER_IN_W),
+    .BASE_W      ($bits(tuser_base_t)),
+    .GROUP_W     (GROUP_W),
+    .TONE_W      (TUSER_TONE_W),
+    .GROUPS      (NUM_BEATS),
+    .BEAT_LIMIT_1(BEAT_LIMIT_1),
+    .BEAT_LIMIT_2(BEAT_LIMIT_2),
+    .BEAT_LIMIT_3(BEAT_LIMIT_3),
+    .PACE_SHORT  (PACE_SHORT),
+    .PACE_LONG   (PACE_LONG)
+  ) u_src (
     .clk   (clk),
     .rst_n (rst_n),
     .tvalid(s_axis_tvalid),
@@ -169,7 +182,10 @@ module tb;
     .tlast (s_coef_tlast)
   );
 
-  cwk_pcd_tb_axis_sink u_sink (
+  cwk_tb_axis_sink #(
+    .DATA_W (DATA_W),
+    .TUSER_W(TUSER_OUT_W)
+  ) u_sink (
     .clk   (clk),
     .rst_n (rst_n),
     .tvalid(m_axis_tvalid),
@@ -179,7 +195,11 @@ module tb;
     .tlast (m_axis_tlast)
   );
 
-  cwk_pcd_tb_apb u_apb (
+  // The reset synchronizer releases two cycles after rst_n rises, and the
+  // slave answers without wait states from then on.
+  cwk_tb_apb #(
+    .SETTLE_CYCLES(4)
+  ) u_apb (
     .clk    (clk),
     .rst_n  (rst_n),
     .psel   (psel),

@@ -9,3 +9,8 @@
 // state is read by other processes only through wait and event controls,
 // which Verilator evaluates again after every resume of the test process.
 lint_off -rule IMPURE -file "*dv/pcd/tb/cwk_pcd_tb_tests*"
+
+// The RAM models clear their access counts with a blocking write from a task
+// that an out-of-line test task calls, while a clocked process counts with
+// nonblocking writes. The clear happens between clock edges.
+lint_off -rule BLKANDNBLK -file "*dv/common/cwk_tb_ram.sv" -match "*_count*"

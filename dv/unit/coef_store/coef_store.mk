@@ -10,8 +10,8 @@ COEF_STORE_BUILD := build/store
 COEF_STORE_RTL   := rtl/cwk_vce_pkg.sv rtl/cwk_vce_store_flight.sv rtl/cwk_vce_store_host.sv \
                     rtl/cwk_vce_coef_store.sv
 COEF_STORE_CHK   := rtl/chk/cwk_vce_coef_store_chk.sv
-COEF_STORE_TB    := $(COEF_STORE_DIR)/cwk_tb_ram.sv $(COEF_STORE_DIR)/cwk_vce_coef_store_tb.sv
-COEF_STORE_VLT   := $(COEF_STORE_DIR)/coef_store_tb.vlt
+COEF_STORE_TB    := dv/common/cwk_tb_pkg.sv dv/common/cwk_tb_ram.sv $(COEF_STORE_DIR)/cwk_vce_coef_store_tb.sv
+COEF_STORE_VLT   := dv/common/cwk_tb.vlt $(COEF_STORE_DIR)/coef_store_tb.vlt
 COEF_STORE_ALL   := $(COEF_STORE_RTL) $(COEF_STORE_CHK) $(COEF_STORE_TB) $(COEF_STORE_VLT)
 
 # Sizes are LINESxTONES. Each run names its size, seed and plusargs.

@@ -173,6 +173,7 @@ module cwk_vce_coef_store_tb;
     .DATA_W(DATA_W)
   ) u_coef_ram (
     .clk    (clk),
+    .rst_n  (rst_n),
     .rd_en  (coef_ram_rd_en),
     .rd_addr(coef_ram_rd_addr),
     .rd_data(coef_ram_rd_data),
@@ -186,6 +187,7 @@ module cwk_vce_coef_store_tb;
     .DATA_W(DATA_W)
   ) u_tap_ram (
     .clk    (clk),
+    .rst_n  (rst_n),
     .rd_en  (tap_ram_rd_en),
     .rd_addr(tap_ram_rd_addr),
     .rd_data(tap_ram_rd_data),

@@ -1,24 +1,40 @@
 // ============================================================================
-// cwk_pcd_tb_axis_src.sv : data stream source with pacing modes
+// cwk_tb_axis_src.sv : AXI4-Stream source with pacing modes
 // ============================================================================
 
-module cwk_pcd_tb_axis_src
-  import cwk_pcd_pkg::*;
-  import cwk_pcd_tb_pkg::*;
-(
-  input  logic                  clk,
-  input  logic                  rst_n,
-  output logic                  tvalid,
-  input  logic                  tready,
-  output logic [    DATA_W-1:0] tdata,
-  output logic [TUSER_IN_W-1:0] tuser,
-  output logic                  tlast
+module cwk_tb_axis_src
+  import cwk_tb_pkg::*;
+#(
+  parameter type BEAT_T       = logic,
+  parameter int  DATA_W       = 128,
+  parameter int  TUSER_W      = 1,
+  parameter int  BASE_W       = 1,
+  parameter int  GROUP_W      = 1,
+  parameter int  TONE_W       = 1,
+  parameter int  GROUPS       = 1,
+  parameter int  BEAT_LIMIT_1 = 0,
+  parameter int  BEAT_LIMIT_2 = 0,
+  parameter int  BEAT_LIMIT_3 = 0,
+  parameter int  PACE_SHORT   = 17,
+  parameter int  PACE_LONG    = 18
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  output logic               tvalid,
+  input  logic               tready,
+  output logic [ DATA_W-1:0] tdata,
+  output logic [TUSER_W-1:0] tuser,
+  output logic               tlast
 );
+
+  // Group and tone lead the base sideband, which sits at the low end of TUSER.
+  localparam int GROUP_LSB = BASE_W - GROUP_W;
+  localparam int TONE_LSB = GROUP_LSB - TONE_W;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  in_beat_t        queue                   [$];
+  BEAT_T           queue                   [$];
   src_mode_e       mode = SRC_BACK_TO_BACK;
   int unsigned     gap_percent = 30;
   int unsigned     gap_max = 12;
@@ -54,7 +70,7 @@ module cwk_pcd_tb_axis_src
     symbol_period = longint'(period);
   endtask
 
-  task automatic push(input in_beat_t beat);
+  task automatic push(input BEAT_T beat);
     queue.push_back(beat);
   endtask
 
@@ -74,10 +90,10 @@ module cwk_pcd_tb_axis_src
   // ==========================================================================
   // Pacing
   // ==========================================================================
-  function automatic int unsigned group_of(input in_beat_t beat);
-    tuser_in_t user;
+  function automatic int unsigned group_of(input BEAT_T beat);
+    logic [TUSER_W-1:0] user;
     user = beat.user;
-    return int'(user.base.group);
+    return int'(user[GROUP_LSB+:GROUP_W]);
   endfunction
 
   function automatic int unsigned group_limit(input int unsigned group);
@@ -88,17 +104,17 @@ module cwk_pcd_tb_axis_src
     endcase
   endfunction
 
-  function automatic bit is_symbol_start(input in_beat_t beat);
-    tuser_in_t user;
+  function automatic bit is_symbol_start(input BEAT_T beat);
+    logic [TUSER_W-1:0] user;
     user = beat.user;
-    return user.base.tone == 0 && user.base.group == 0;
+    return user[TONE_LSB+:TONE_W] == 0 && user[GROUP_LSB+:GROUP_W] == 0;
   endfunction
 
   // Earliest cycle in which the beat after one accepted in cycle now may
   // appear on the bus. Beats at the limits come as late as allowed, and
   // tones start at the full-load rate.
   function automatic longint unsigned schedule_next(input longint unsigned now,
-                                                    input in_beat_t done_beat);
+                                                    input BEAT_T done_beat);
     longint unsigned earliest;
     earliest = now + 1;
     case (mode)
@@ -190,5 +206,15 @@ module cwk_pcd_tb_axis_src
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tready))
   else $error("%m: s_axis_tready unknown");
+
+  a_source_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tuser
+  ) && $stable(
+      tlast
+  ))
+  else $error("%m: source dropped or changed a waiting beat");
 
 endmodule

@@ -1,18 +1,20 @@
 // ============================================================================
-// cwk_pcd_tb_axis_sink.sv : output stream sink with backpressure
+// cwk_tb_axis_sink.sv : AXI4-Stream sink with backpressure
 // ============================================================================
 
-module cwk_pcd_tb_axis_sink
-  import cwk_pcd_pkg::*;
-  import cwk_pcd_tb_pkg::*;
-(
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   tvalid,
-  output logic                   tready,
-  input  logic [     DATA_W-1:0] tdata,
-  input  logic [TUSER_OUT_W-1:0] tuser,
-  input  logic                   tlast
+module cwk_tb_axis_sink
+  import cwk_tb_pkg::*;
+#(
+  parameter int DATA_W  = 128,
+  parameter int TUSER_W = 1
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               tvalid,
+  output logic               tready,
+  input  logic [ DATA_W-1:0] tdata,
+  input  logic [TUSER_W-1:0] tuser,
+  input  logic               tlast
 );
 
   // ==========================================================================

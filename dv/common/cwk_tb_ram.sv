@@ -1,10 +1,11 @@
 // ============================================================================
-// cwk_pcd_tb_ram.sv : 1R1W SRAM model with two-cycle read
+// cwk_tb_ram.sv : 1R1W SRAM model with two-cycle read
 // ============================================================================
 
-module cwk_pcd_tb_ram #(
-  parameter int ADDR_W = 17,
-  parameter int DATA_W = 128
+module cwk_tb_ram #(
+  parameter int ADDR_W        = 17,
+  parameter int DATA_W        = 128,
+  parameter bit RELEASE_CHECK = 1'b0
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -16,7 +17,7 @@ module cwk_pcd_tb_ram #(
   input  logic [DATA_W-1:0] wr_data
 );
 
-  import cwk_pcd_tb_pkg::*;
+  import cwk_tb_pkg::*;
 
   localparam int DEPTH = 1 << ADDR_W;
 
@@ -43,8 +44,11 @@ module cwk_pcd_tb_ram #(
     if (wr_en) begin
       mem[wr_addr] = wr_data;
     end
-    if (rd_en) read_count = read_count + 1;
-    if (wr_en) write_count = write_count + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rd_en) read_count <= read_count + 1;
+    if (wr_en) write_count <= write_count + 1;
   end
 
   // --------------------------------------------------------------------------
@@ -58,12 +62,19 @@ module cwk_pcd_tb_ram #(
     for (int unsigned address = 0; address < DEPTH; address++) begin
       for (int k = 0; k < DATA_W / 32; k++) mem[address][32*k+:32] = rng_next(state);
     end
+  endtask
+
+  task automatic clear_counts();
     read_count  = 0;
     write_count = 0;
   endtask
 
   function automatic logic [DATA_W-1:0] peek(input int unsigned address);
     return mem[address];
+  endfunction
+
+  function automatic void poke(input int unsigned address, input logic [DATA_W-1:0] word);
+    mem[address] = word;
   endfunction
 
   // Reset checks start at the second edge of a reset, because a two-state
@@ -86,6 +97,12 @@ module cwk_pcd_tb_ram #(
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n && reset_held |-> !wr_en)
   else $error("%m: write enable high in reset");
+
+  if (RELEASE_CHECK) begin : g_release
+    a_no_enable_at_release :
+    assert property (@(posedge clk) $rose(rst_n) |-> !rd_en && !wr_en)
+    else $error("%m: RAM enable high in the first cycle after reset");
+  end
 
   a_known_read :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

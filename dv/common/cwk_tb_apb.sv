@@ -1,8 +1,11 @@
 // ============================================================================
-// cwk_vce_tb_apb.sv : APB4 master
+// cwk_tb_apb.sv : APB4 master
 // ============================================================================
 
-module cwk_vce_tb_apb (
+module cwk_tb_apb #(
+  // Cycles after rst_n rises before the slave must answer without wait states
+  parameter longint unsigned SETTLE_CYCLES = 16
+) (
   input  logic        clk,
   input  logic        rst_n,
   output logic        psel,
@@ -19,11 +22,9 @@ module cwk_vce_tb_apb (
 
   localparam int READY_TIMEOUT = 1000;
 
-  // A block out of reset for this long answers without wait states.
-  localparam longint unsigned SETTLE_CYCLES = 16;
-
   bit              busy = 1'b0;
   longint unsigned cycles_since_reset = 0;
+  int unsigned     wait_states = 0;
 
   initial begin
     psel    = 1'b0;
@@ -49,10 +50,11 @@ module cwk_vce_tb_apb (
   // Transfer
   // ==========================================================================
   // Returns aborted when a reset cuts the transfer short; the caller then
-  // treats the access as lost.
+  // treats the access as lost. With now set, the setup phase starts at the
+  // current edge rather than the next one.
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
                          input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
-                         output bit aborted);
+                         output bit aborted, input bit now = 1'b0);
     int waited;
     while (busy) @(posedge clk);
     busy      = 1'b1;
@@ -61,7 +63,7 @@ module cwk_vce_tb_apb (
     aborted   = 1'b0;
 
     // setup
-    @(posedge clk);
+    if (!now) @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -95,6 +97,7 @@ module cwk_vce_tb_apb (
           break;
         end
       end
+      wait_states = waited;
     end
     psel    <= 1'b0;
     penable <= 1'b0;
