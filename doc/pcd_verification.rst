@@ -61,6 +61,13 @@ only. Its parts are listed below.
                        sets MAX_CYCLES) with a failure
    ==================  =================================================================
 
+The data source, the output sink, the APB master, the RAM models and the
+seeded random generator are shared with the canceller's testbench and kept
+once in ``dv/common``. The precoder's testbench sets their beat and sideband
+types, beat limits and the settling time of the APB check by parameter. The
+symbol period of the source and the wait-state count of the APB master are
+options that the canceller leaves unused.
+
 2.2 Reference Model
 -------------------
 

@@ -52,6 +52,14 @@ Its parts are listed below.
                      sets MAX_CYCLES) with a failure
    ================  =================================================================
 
+The stream source and sink, the APB master, the RAM model and the seeded
+random generator are shared with the precoder's testbench and kept once in
+``dv/common``. Each testbench sets their beat and sideband types, latency
+limits and the settling time of the APB check by parameter. The canceller's
+RAM model wraps the shared one and adds the load of the model's initial RAM
+image. The coefficient store's unit testbench uses the shared RAM model as
+well.
+
 The test list (``dv/tests/tests.txt``) names each run by test, build, simulator
 and seed. The builds are the default build, the minimal build, 2 lines with 4
 tones (l2t4) and 8 lines (l8).
