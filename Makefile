@@ -17,6 +17,14 @@ ifeq ($(filter -j% --jobserver-auth=%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(NPROC) --output-sync=target
 endif
 
+# Verilator's makefiles put OBJCACHE before every compile. The cache lies in
+# the build folder, so that it works with an empty HOME, and mutant copies and
+# further builds recompile only the files that changed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # SIM selects the simulator of test-one: verilator, or the event simulator
 # named in the tools include.
 SIM  ?= verilator
@@ -37,12 +45,12 @@ RTL_MIN_LIST := rtl/cwk_vce_min.f
 CHK_LIST     := rtl/cwk_vce_chk.f
 TB_LIST      := dv/tb/cwk_vce_tb.f
 RTL_WAIVERS  := rtl/cwk_vce_lint.vlt
-TB_WAIVERS   := dv/tb/cwk_vce_tb.vlt
+TB_WAIVERS   := dv/common/cwk_tb.vlt dv/tb/cwk_vce_tb.vlt dv/tb/cwk_vce_tb_tasks.vlt
 TEST_LIST    := dv/tests/tests.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
 RTL_SOURCES   := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) $(RTL_WAIVERS)
-TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) $(TB_WAIVERS)
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv) $(TB_WAIVERS)
 MODEL_C       := $(wildcard dv/model/cwk_vce_model*.c)
 MODEL_SOURCES := $(MODEL_C) $(wildcard dv/model/*.h)
 
@@ -119,15 +127,17 @@ COV_EXCLUSIONS := dv/coverage/exclusions.vlt
 COV_SOURCES    := dv/coverage/cwk_vce_cover.sv $(COV_LIST) $(COV_EXCLUSIONS)
 COV_DATA_DIR   := $(BUILD_DIR)/cov/data
 
+# The C++ of the model's evaluation is compiled at -O1, which builds faster
+# than Verilator's default of -Os and runs the long tests no slower.
+SIM_OPT := -O1
+
 VERILATOR_SIM := verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
                  --x-initial unique --x-assign unique --top-module tb -O3 \
                  --coverage-line --coverage-user \
                  --output-split 20000 --output-split-cfuncs 2000
 
-# Where a run makes these builds, every other part waits for them.
-# Verilator cannot split the testbench's test process, so each build holds
-# one large C++ file, the longest job of the run, which must not queue behind
-# the other parts for a job slot.
+# Where a run makes these builds, every other part waits for them, because
+# most top-level runs need one and their compiles fill every job slot.
 TEST_BUILDS := $(CONFIGS:%=$(TB_DIR)/vl_%/Vtb)
 ifneq ($(filter test coverage,$(MAKECMDGOALS)),)
 BUILDS_FIRST := $(TEST_BUILDS)
@@ -140,7 +150,7 @@ $(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES) $(MODEL_LIB)
 	  -f $(LIST_$*) -f $(CHK_LIST) -f $(COV_LIST) -f $(TB_LIST) $(abspath $(MODEL_LIB)) \
 	  -Mdir $(@D) -o Vtb > $(TB_DIR)/vl_$*.build.log 2>&1 \
 	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
-	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb >> $(TB_DIR)/vl_$*.build.log 2>&1 \
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb OPT_FAST=$(SIM_OPT) >> $(TB_DIR)/vl_$*.build.log 2>&1 \
 	  || (tail -40 $(TB_DIR)/vl_$*.build.log; exit 1)
 
 # ============================================================================
@@ -248,7 +258,7 @@ elab: $(ELAB_TARGETS)
 test: $(TEST_BUILDS) $(call entry_logs,$(TEST_ENTRIES))
 	@bash dv/tests/summary.sh $(KNOWN_ISSUES) $(RESULTS) $(TEST_ENTRIES)
 
-$(MUTANT_VERDICTS) $(MUTANT_EQUIV_TARGETS) $(FORMAL_TARGETS): | $(BUILDS_FIRST)
+$(MUTANT_VERDICTS) $(MUTANT_REFERENCES) $(MUTANT_EQUIV_TARGETS) $(FORMAL_TARGETS): | $(BUILDS_FIRST)
 
 mutants: $(MUTANT_VERDICTS) $(MUTANT_EQUIV_TARGETS)
 	@bash dv/mutants/summary.sh $(MUTANT_VERDICTS)
