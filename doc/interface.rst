@@ -459,11 +459,24 @@ tones, and its sums cover only those tones. The effective and joining sets of
 the sync symbol, which hold for the whole symbol (Section 7.1), are latched
 with its sums.
 
-A sync symbol overruns when an update pass still runs as its first cancelled
-tone reaches the error former, or its end if it has none, a few cycles after
-the symbol boundary. The SYNC_OVERRUN event is then raised once and counted,
-none of the symbol's errors are stored, and it starts no pass. Its sums are
-still formed, so its power still updates P_i.
+A sync symbol overruns when an update pass that comes before it has not
+ended by the cycle in which its first beat is accepted on s_axis. A pass comes
+before the symbol when the verdict of an earlier sync symbol starts it
+(Sections 8.3 and 7.4), or the fold boundary of an earlier symbol (Section
+8.8), whether or not it has started in that cycle. A pass ends in the cycle of
+its last commit write, which is the coefficient RAM write of word W - 1 of
+tone N - 1, with N the tone count of the pass. With a the cycle in which
+s_axis_tvalid and s_axis_tready are both high for the first beat, and w the
+cycle in which coef_ram_wr_en is high for that last write, the symbol overruns
+when a <= w and does not overrun when a >= w + 1. A pass that has not started
+by cycle a ends later, so the symbol overruns. The outcome therefore follows
+from the two port events and the verdicts, and no register needs to be read.
+
+An overrun symbol raises the SYNC_OVERRUN event once and is counted, none of
+its errors are stored, and it starts no pass. Its sums are still formed, so
+its power still updates P_i. Because the errors of a symbol that does not
+overrun are written only after every earlier pass has ended, a pass always
+reads the errors of the one sync symbol that started it.
 
 8.3 Verdict, Impulse Gate and Collapse
 --------------------------------------
