@@ -85,6 +85,7 @@ module cwk_vce
   logic [           3:0] ing_all_sym_sync_log2;
   logic                  ing_reg_symbol;
   logic                  ing_reg_malformed;
+  logic                  ing_ef_pass_seen;
 
   // feq
   logic                  feq_canc_valid;
@@ -225,7 +226,8 @@ module cwk_vce
     .ing_all_sym_tone_count   (ing_all_sym_tone_count),
     .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
     .ing_reg_symbol           (ing_reg_symbol),
-    .ing_reg_malformed        (ing_reg_malformed)
+    .ing_reg_malformed        (ing_reg_malformed),
+    .ing_ef_pass_seen         (ing_ef_pass_seen)
   );
 
   cwk_vce_feq u_feq (
@@ -356,6 +358,7 @@ module cwk_vce
     .lc_ef_joining       (lc_all_joining),
     .lc_ef_batch         (lc_all_batch),
     .upd_ef_pass_active  (upd_all_pass_active),
+    .ing_ef_pass_seen    (ing_ef_pass_seen),
     .canc_ef_res_valid   (canc_all_res_valid),
     .canc_ef_res         (canc_all_res),
     .ef_store_wr_en      (ef_store_wr_en),

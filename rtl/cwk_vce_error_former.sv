@@ -13,6 +13,7 @@ module cwk_vce_error_former
   input  line_set_t                      lc_ef_joining,
   input  logic                           lc_ef_batch,
   input  logic                           upd_ef_pass_active,
+  input  logic                           ing_ef_pass_seen,
   input  logic                           canc_ef_res_valid,
   input  result_t                        canc_ef_res,
   output logic                           ef_store_wr_en,
@@ -82,6 +83,7 @@ module cwk_vce_error_former
   logic                  first_s0;
   logic                  sync_s0;
   logic                  overrun_s0;
+  logic                  pass_busy;
   logic [   WALSH_W-1:0] walsh_s0;
   logic [TONE_CNT_W-1:0] tones_s0;
   logic                  beat_s0;
@@ -91,7 +93,8 @@ module cwk_vce_error_former
   assign first_s0   = canc_ef_res_valid && !in_symbol_q;
   assign sync_s0    = first_s0 ? canc_ef_res.sync : sym_sync_q;
   assign walsh_s0   = first_s0 ? WALSH_W'(canc_ef_res.symbol >> ing_ef_sync_log2) : sym_walsh_q;
-  assign overrun_s0 = first_s0 ? (canc_ef_res.sync && upd_ef_pass_active) : sym_overrun_q;
+  assign pass_busy  = upd_ef_pass_active || ing_ef_pass_seen;
+  assign overrun_s0 = first_s0 ? (canc_ef_res.sync && pass_busy) : sym_overrun_q;
   assign beat_s0    = canc_ef_res_valid && canc_ef_res.has_beat && sync_s0;
   assign end_s0     = canc_ef_res_valid && canc_ef_res.sym_end;
   assign store_s0   = beat_s0 && !overrun_s0;
@@ -118,7 +121,7 @@ module cwk_vce_error_former
     if (!rst_n) begin
       ef_reg_overrun <= 1'b0;
     end else begin
-      ef_reg_overrun <= first_s0 && canc_ef_res.sync && upd_ef_pass_active;
+      ef_reg_overrun <= first_s0 && canc_ef_res.sync && pass_busy;
     end
   end
 

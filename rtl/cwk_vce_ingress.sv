@@ -49,7 +49,8 @@ module cwk_vce_ingress
     output logic       [TONE_CNT_W-1:0] ing_all_sym_tone_count,
     output logic       [           3:0] ing_all_sym_sync_log2,
     output logic                        ing_reg_symbol,
-    output logic                        ing_reg_malformed
+    output logic                        ing_reg_malformed,
+    output logic                        ing_ef_pass_seen
 );
 
   // ==========================================================================
@@ -58,13 +59,16 @@ module cwk_vce_ingress
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_BEATS - 1);
   localparam int SLOT_DELAY = RAM_RD_LAT;
 
-  // SYNC_LOG2 is taken with every beat at the port, so the period of a
-  // symbol is the one in force when its first beat is accepted.
+  // SYNC_LOG2 and the pass state are taken with every beat at the port, so
+  // the period of a symbol and its overrun follow from the cycle its first
+  // beat is accepted.
   typedef struct packed {
-    logic [DATA_W-1:0] data;
-    tuser_in_t         user;
-    logic              last;
-    logic [3:0]        sync_log2;
+    logic [DATA_W-1:0]  data;
+    tuser_in_t          user;
+    logic               last;
+    logic [3:0]         sync_log2;
+    logic               pass_busy;
+    logic [EPOCH_W-1:0] pass_epoch;
   } port_beat_t;
 
   // Beat after classification, waiting for admission
@@ -113,6 +117,8 @@ module cwk_vce_ingress
   assign port_beat.user      = tuser_in_t'(s_axis_tuser);
   assign port_beat.last      = s_axis_tlast;
   assign port_beat.sync_log2 = cfg_sync_log2;
+  assign port_beat.pass_busy = store_ing_pass_active;
+  assign port_beat.pass_epoch = store_ing_epoch;
 
   assign s_axis_tready       = ready_q;
   assign port_accept         = s_axis_tvalid && ready_q;
@@ -361,6 +367,32 @@ module cwk_vce_ingress
   end
 
   assign slot_feq_en = admit_beat_q.sym_first ? cfg_feq_en : sym_feq_en_q;
+
+  // ==========================================================================
+  // Pass seen since the first beat
+  // ==========================================================================
+  // A pass that runs in any cycle from the port acceptance of a symbol's
+  // first beat to its first result in the error former makes a sync symbol
+  // overrun. The port stamp and the epoch step cover a pass that ends while
+  // the beat waits here. The next symbol is admitted only after this one's
+  // first result, so one flag serves.
+  logic pass_seen_q;
+  logic pass_seen_first;
+
+  assign pass_seen_first = admit_beat_q.beat.pass_busy || store_ing_pass_active
+                           || (admit_beat_q.beat.pass_epoch != store_ing_epoch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_seen_q <= 1'b0;
+    end else if (sym_start) begin
+      pass_seen_q <= pass_seen_first;
+    end else if (store_ing_pass_active) begin
+      pass_seen_q <= 1'b1;
+    end
+  end
+
+  assign ing_ef_pass_seen = pass_seen_q;
 
   // ==========================================================================
   // Epoch tag

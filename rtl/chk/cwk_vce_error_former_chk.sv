@@ -13,6 +13,7 @@ module cwk_vce_error_former_chk
   input cfg_t                           cfg,
   input logic                           lc_ef_batch,
   input logic                           upd_ef_pass_active,
+  input logic                           ing_ef_pass_seen,
   input logic                           canc_ef_res_valid,
   input result_t                        canc_ef_res,
   input logic                           ef_store_wr_en,
@@ -121,8 +122,9 @@ module cwk_vce_error_former_chk
   // verilog_format: off
   a_overrun_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ef_reg_overrun |-> $past(upd_ef_pass_active && canc_ef_res_valid && canc_ef_res.sync))
-  else $error("overrun without a running pass");
+    ef_reg_overrun |-> $past((upd_ef_pass_active || ing_ef_pass_seen) && canc_ef_res_valid &&
+                             canc_ef_res.sync))
+  else $error("overrun without a pass since the first beat");
   // verilog_format: on
 
   for (genvar line = NUM_LINES; line < MAX_LINES; line++) begin : g_absent
@@ -143,6 +145,7 @@ bind cwk_vce_error_former cwk_vce_error_former_chk u_error_former_chk (
   .cfg               (cfg),
   .lc_ef_batch       (lc_ef_batch),
   .upd_ef_pass_active(upd_ef_pass_active),
+  .ing_ef_pass_seen  (ing_ef_pass_seen),
   .canc_ef_res_valid (canc_ef_res_valid),
   .canc_ef_res       (canc_ef_res),
   .ef_store_wr_en    (ef_store_wr_en),
