@@ -122,6 +122,7 @@ module cwk_vce_mon_gate
       logic                persist_hit;
       logic [   LOG_W-1:0] lowest;
       logic [ BLEND_W-1:0] blend;
+      logic [   AVG_W-1:0] average_raised;
 
       logic [   AVG_W-1:0] average_d;
       logic                seeded_d;
@@ -164,6 +165,12 @@ module cwk_vce_mon_gate
       assign blend = BLEND_W'({log_energy_v1, AVG_LOG2'(0)}) + {average_q, AVG_LOG2'(0)} -
           BLEND_W'(average_q);
 
+      // A gated row enters the average clipped to the threshold, which lifts
+      // it by MARGIN. A floor that rises on alternate Walsh indices breaks
+      // every run of gated rows, so only this lift lets the average follow
+      // it. A + MARGIN stays below 8 L(E), so it fits AVG_W bits.
+      assign average_raised = average + AVG_W'(cfg_gate_margin);
+
       always_comb begin
         average_d = average;
         seeded_d  = seeded;
@@ -175,7 +182,7 @@ module cwk_vce_mon_gate
             seeds_d   = seeds + 1'b1;
             seeded_d  = seeds == SEED_W'(SEED_LAST);
           end else if (over) begin
-            average_d = persist_hit ? {log_energy_v1, AVG_LOG2'(0)} : average;
+            average_d = persist_hit ? {log_energy_v1, AVG_LOG2'(0)} : average_raised;
             run_d     = persist_hit ? '0 : run + 1'b1;
           end else begin
             average_d = AVG_W'(blend >> AVG_LOG2);
