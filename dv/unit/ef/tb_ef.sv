@@ -43,6 +43,7 @@ module tb_ef;
   line_set_t                      lc_joining;
   logic                           lc_batch;
   logic                           pass_active;
+  logic                           pass_seen;
   logic                           res_valid;
   result_t                        res;
   logic                           sym_start;
@@ -69,6 +70,7 @@ module tb_ef;
     .lc_ef_joining     (lc_joining),
     .lc_ef_batch       (lc_batch),
     .upd_ef_pass_active(pass_active),
+    .ing_ef_pass_seen  (pass_seen),
     .canc_ef_res_valid (res_valid),
     .canc_ef_res       (res),
     .ef_store_wr_en    (ef_store_wr_en),
@@ -391,6 +393,9 @@ module tb_ef;
             m_average[line] = 8 * log_quarter(energy);
             m_run[line]     = 0;
             n_rebaselines++;
+          end else begin
+            // the refused energy enters the average clipped to the threshold
+            m_average[line] = m_average[line] + int'(cfg.gate_margin);
           end
         end else begin
           v.accepted[line] = 1'b1;
@@ -420,7 +425,7 @@ module tb_ef;
     if (first) begin
       m_sync    = r.sync;
       m_walsh   = int'((r.symbol >> cfg.sync_log2) & 16'hF);
-      m_overrun = r.sync && pass_active;
+      m_overrun = r.sync && (pass_active || pass_seen);
       m_tones   = 0;
       for (int line = 0; line < MAX_LINES; line++) begin
         m_energy[line] = 0;
@@ -844,6 +849,7 @@ module tb_ef;
     end
     lc_batch       = chance(30);
     pass_active    = is_sync && chance(25);
+    pass_seen      = is_sync && chance(15);
     sym_start      = 1'b1;
     sym_tone_count = TONE_CNT_W'(tones);
     res_valid      = 1'b0;
@@ -964,6 +970,7 @@ module tb_ef;
     lc_joining     = '0;
     lc_batch       = 1'b0;
     pass_active    = 1'b0;
+    pass_seen      = 1'b0;
     res_valid      = 1'b0;
     res            = '0;
     sym_start      = 1'b0;

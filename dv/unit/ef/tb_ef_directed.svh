@@ -184,7 +184,8 @@ task automatic dir_symbol(input bit is_sync, input int tones, input bit malforme
   lc_effective   = dir_effective;
   lc_joining     = dir_joining;
   lc_batch       = 1'b0;
-  pass_active    = overrun;
+  pass_active    = overrun && chance(50);
+  pass_seen      = overrun && !pass_active;
   sym_start      = 1'b1;
   sym_tone_count = TONE_CNT_W'(tones);
   dir_pulses     = '0;
