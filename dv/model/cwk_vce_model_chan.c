@@ -1079,6 +1079,8 @@ static uint16_t cwk_chan_gate(uint16_t rows) {
       if (++cwk_ch.gate_run[line] >= persist) {
         cwk_ch.gate_avg[line] = level;
         cwk_ch.gate_run[line] = 0;
+      } else {
+        cwk_ch.gate_avg[line] += margin;
       }
       continue;
     }

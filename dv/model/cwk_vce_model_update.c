@@ -166,6 +166,8 @@ static uint16_t cwk_gate(const cwk_sym_t *sym, uint16_t rows) {
       if (cwk_m.gate_run[line] >= persist) {
         cwk_m.gate_avg[line] = level;
         cwk_m.gate_run[line] = 0;
+      } else {
+        cwk_m.gate_avg[line] += margin;
       }
       continue;
     }

@@ -666,6 +666,7 @@ static void test_chan_join_acceptance(void) {
   join_result_t all;
   join_result_t beside;
   join_result_t strong;
+  join_result_t alternating;
 
   /* every line joins; tones 0 to 31 at scale 4 with FEXT -25 to -45 dB,
      tones 32 to 63 at scale 7 with FEXT -45 to -50 dB */
@@ -704,6 +705,20 @@ static void test_chan_join_acceptance(void) {
   CHECK_SHORTFALL("strong in-service residual during the join, dB",
                   strong.service_during - strong.service_before, -1.0, 1.0);
   CHECK_EQ("strong acceptance errors", cwk_model_error_count(), 0);
+
+  /* a channel whose joiners make in-service row 11 alternate 13 dB with
+     the Walsh index: the batch completes by its records */
+  alternating = join_run("of 2 lines beside 14, row 11 alternating", 501,
+                         -25.0, -25.0, 0x4444, 0xC000);
+  CHECK_RANGE("alternating batch within two Walsh periods",
+              alternating.join_rounds, RUN_SEEDING + RUN_JOIN,
+              RUN_SEEDING + 2 * RUN_JOIN);
+  CHECK_EQ("alternating verdicts agree", alternating.accepted_mismatch, 0);
+  CHECK_RANGE("alternating model within 1 dB of double",
+              alternating.mean_model - alternating.mean_double, -1.0, 1.0);
+  CHECK_SHORTFALL("alternating model share at -45 dB",
+                  alternating.fraction_model, 0.95, 1.0);
+  CHECK_EQ("alternating acceptance errors", cwk_model_error_count(), 0);
 }
 
 void test_channel(void) {

@@ -474,14 +474,17 @@ static void test_join_minimal(void) {
  * ============================================================================ */
 
 /* Line 1 is in service beside the joiners. Its error carries
-   200 (w_0 - w_1), which is 0 on even Walsh indices and 400 on odd ones,
+   400 (w_0 - w_1), which is 0 on even Walsh indices and 800 on odd ones,
    over a floor of 10 and the crosstalk 30 w_2 of joiner 2. The odd rows are
-   about 23 dB above the average, so the gate refuses row 1 on every odd
-   index, and the accepted even rows in between keep its run count at 0. */
+   about 28 dB above the even ones. Each refusal lifts the average by
+   MARGIN and each accepted even row takes an eighth of the gap back, so the
+   average settles about 10.5 dB above the even rows and the gate still
+   refuses row 1 on every odd index, with its run count back at 0 in
+   between. */
 static void bound_pattern(void) {
   pattern[0][2] = 5;
-  pattern[1][0] = 200;
-  pattern[1][1] = -200;
+  pattern[1][0] = 400;
+  pattern[1][1] = -400;
   pattern[1][2] = 30;
   pattern[2][0] = 250;
   pattern[3][0] = 7;

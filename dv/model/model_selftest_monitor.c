@@ -112,21 +112,22 @@ static void test_gate(void) {
   CHECK_EQ("average moved", reg_read(0x204), 761);
   CHECK_EQ("idle line never counted", reg_read(0x22C), 0);
 
-  /* 8 L = 960 against 761 + 128: gated, no pass, A kept */
+  /* 8 L = 960 against 761 + 128: gated, no pass, A = 761 + MARGIN */
   CHECK_EQ("impulse no pass", gate_step(16, 8192), 0);
   CHECK_EQ("impulse gated", reg_read(0x208), 1);
-  CHECK_EQ("impulse average kept", reg_read(0x204), 761);
+  CHECK_EQ("impulse average lifted", reg_read(0x204), 777);
   CHECK_EQ("impulse energy", reg_read(0x200), (16 << 26) >> 16);
 
-  /* 8 L = 888 is one unit under the margin: accepted, A = 761 + 127 / 8 */
-  CHECK_EQ("margin pass", gate_step(32, 4000), 1);
+  /* 8 L = 904 is one unit under the margin: accepted, A = 777 + 127 / 8 */
+  CHECK_EQ("margin pass", gate_step(32, 4800), 1);
   CHECK_EQ("margin accepted", reg_read(0x20C), 2);
-  CHECK_EQ("margin average", reg_read(0x204), 776);
+  CHECK_EQ("margin average", reg_read(0x204), 792);
 
-  /* persistence 2: the second gated symbol takes its energy as average */
+  /* persistence 2: the first gated symbol lifts A by MARGIN, the second
+     takes its energy as average */
   CHECK_EQ("persist write", cwk_model_apb_write(0x0DC, 0x210, 0xF), 0);
   CHECK_EQ("persist first", gate_step(48, 30000), 0);
-  CHECK_EQ("persist average kept", reg_read(0x204), 776);
+  CHECK_EQ("persist average lifted", reg_read(0x204), 808);
   CHECK_EQ("persist second", gate_step(64, 30000), 0);
   CHECK_EQ("persist gated", reg_read(0x208), 3);
   CHECK_EQ("persist average", reg_read(0x204), 8 * 134);
@@ -181,6 +182,42 @@ static void test_gate(void) {
   CHECK_EQ("reset average", reg_read(0x204), 0);
   gate_setup(0x1);
   CHECK_EQ("reset seeds again", gate_step(256, 1024), 0);
+}
+
+/* An in-service row whose energy alternates 13 dB with the Walsh index is
+   followed: each refusal lifts A by MARGIN, so the high rows pass the gate
+   after one refusal while a run of 20 dB impulses is still refused */
+static void test_gate_alternation(void) {
+  static const struct {
+    int size;
+    int pass;
+    int average;
+    int gated;
+  } steps[] = {
+      {5000, 0, 784, 1},  /* 8 L = 904 over 768 + 128 */
+      {1024, 1, 782, 1},  /* 768, A + (768 - 784) / 8 */
+      {5000, 1, 797, 1},  /* 904 under 782 + 128 */
+      {1024, 1, 793, 1},
+      {16384, 0, 809, 2}, /* 8 L = 1024, r = 1 */
+      {16384, 0, 825, 3}, /* r = 2 */
+      {16384, 0, 841, 4}, /* r = 3 */
+      {16384, 0, 1024, 5}, /* r + 1 = PERSIST takes 8 L */
+      {1024, 1, 992, 5},
+  };
+  int n;
+
+  gate_setup(0x1);
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("alternation seeding", gate_step(256 + 16 * n, 1024), 0);
+  }
+  CHECK_EQ("alternation seeded", reg_read(0x204), 768);
+  for (n = 0; n < (int)(sizeof steps / sizeof steps[0]); n++) {
+    CHECK_EQ("alternation pass", gate_step(304 + 16 * n, steps[n].size),
+             steps[n].pass);
+    CHECK_EQ("alternation average", reg_read(0x204), steps[n].average);
+    CHECK_EQ("alternation gated", reg_read(0x208), steps[n].gated);
+  }
+  CHECK_EQ("alternation model errors", cwk_model_error_count(), 0);
 }
 
 /* ============================================================================
@@ -280,6 +317,7 @@ static void test_collapse_threshold(void) {
 void test_monitor(void) {
   test_gate_log();
   test_gate();
+  test_gate_alternation();
   test_collapse();
   test_collapse_threshold();
 }
