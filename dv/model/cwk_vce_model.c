@@ -450,7 +450,8 @@ void cwk_core_reset(void) {
   cwk_m.epoch = 0;
   cwk_m.pass_pending = 0;
   cwk_m.pass_tones = 0;
-  cwk_m.overrun_mode = -1;
+  cwk_m.port_coef_valid = 0;
+  cwk_m.pass_end_cycle = INT64_MIN / 2;
   cwk_m.mark_epoch = -1;
   cwk_m.mark_tone = 0;
   cwk_m.fill_unconfirmed = 0;

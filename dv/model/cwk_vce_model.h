@@ -122,22 +122,22 @@ int  cwk_model_pending_beats(void);
  * ----------------------------------------------------------------------------
  * A pass is pending from the push of the last beat of a sync symbol that
  * starts one, or of the first beat of a symbol whose boundary starts a fold
- * pass, until cwk_model_pass_done, which the testbench calls when it
- * observes the epoch counter step (or the EPOCH event). The model then steps
- * E, PASS_COUNT and the EPOCH event. It returns -1 when no pass was pending.
+ * pass, until it ends. The testbench reports every write of the block's
+ * coefficient RAM port with cwk_model_ram_port_write in the cycle it is
+ * made, after the ingress beat accepted in that cycle. A pass ends with its
+ * last commit write, word W-1 of tone N-1 in the cycle after word W-2, and
+ * the model then steps E, PASS_COUNT and the EPOCH event. Without the RAM
+ * port (the model's own self-test) cwk_model_pass_done ends the pending
+ * pass, and returns -1 when none was pending.
  *
- * Sync overrun: a sync symbol whose first beat is pushed while a pass is
- * pending overruns. The testbench must therefore report the end of a pass
- * before it pushes the next sync symbol's first beat. A test whose pass ends
- * close to that beat states the outcome with cwk_model_expect_overrun
- * before the push: 1 overrun, 0 no overrun (a pending pass is then taken as
- * done), -1 decided by the model (the default, restored after each sync
- * symbol).
+ * Sync overrun: a sync symbol overruns when its first beat is pushed while a
+ * pass is pending, which is the rule of the interface specification: the
+ * last commit write of an earlier pass comes in or after the acceptance
+ * cycle of the first beat, or that pass has not yet started.
  *
  * A join batch, or a JOIN without the joining estimator, becomes ACTIVE at
- * the first boundary pushed after cwk_model_pass_done of the pass that
- * completed or cleared it, so the testbench reports that pass's end before
- * it pushes the next symbol's first beat.
+ * the first boundary pushed after the end of the pass that completed or
+ * cleared it.
  *
  * Fold pass: at a fold boundary (symbol index modulo the sync period a
  * nonzero multiple of 8 and at most the period less 8), after its commands,
@@ -145,11 +145,9 @@ int  cwk_model_pending_beats(void);
  * The set A holds the other lines that are ACTIVE or FROZEN. With fewer
  * than two lines in A the line only leaves the fold set. Otherwise a fold
  * pass starts. Its tones carry E or E+1 as those of any pass, and it ends
- * with cwk_model_pass_done, so the end of every pass is reported before the
- * next first beat is pushed. A fold pass still pending at the next sync
- * symbol makes it overrun, as any pass does. JOIN and REJOIN of the folded
- * line are refused until cwk_model_pass_done, so a test writes them only
- * after it has reported the end of the pass. A test writes TONE_SCALE only
+ * as any pass does. A fold pass still pending at the next sync symbol makes
+ * it overrun. JOIN and REJOIN of the folded line are refused until the pass
+ * ends, so a test writes them only after that. A test writes TONE_SCALE only
  * while no pass is pending, because the model applies the scales of the
  * pass start. cwk_model_fold_line gives the line of the pending fold pass
  * (-1 when the pending pass is no fold) and cwk_model_fold_active the set A
@@ -174,7 +172,7 @@ int  cwk_model_pending_beats(void);
 int  cwk_model_pass_pending(void);
 int  cwk_model_pass_done(void);
 void cwk_model_clock(void);
-void cwk_model_expect_overrun(int mode);
+void cwk_model_ram_port_write(int ram, int addr, const svBitVecVal *word);
 void cwk_model_zero_fill_done(void);
 void cwk_model_host_done(void);
 

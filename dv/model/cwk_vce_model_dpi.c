@@ -111,8 +111,8 @@ int cwk_model_pass_done(void) {
   return cwk_core_pass_done();
 }
 
-void cwk_model_expect_overrun(int mode) {
-  cwk_m.overrun_mode = mode < 0 ? -1 : (mode ? 1 : 0);
+void cwk_model_ram_port_write(int ram, int addr, const svBitVecVal *word) {
+  cwk_core_port_write(ram, (uint32_t)addr, (const uint32_t *)word);
 }
 
 void cwk_model_zero_fill_done(void) {

@@ -33,6 +33,11 @@ extern "C" {
    CMD_ERROR, whose bit a read set up in the next cycle returns */
 #define CWK_CMD_ERROR_RAISE 2
 
+/* Cycles after a pass's last commit write in which EPOCH, PASS_COUNT, the
+   pass status bit and the EPOCH event are not checked, because the interface
+   specification does not place the counter step to the cycle */
+#define CWK_PASS_END_SETTLE 8
+
 /* ----------------------------------------------------------------------------
  * Readings of the specification where it leaves a case open
  * ----------------------------------------------------------------------------
@@ -251,7 +256,11 @@ typedef struct {
   int epoch;                   /* unbounded */
   int pass_pending;
   int pass_tones;
-  int overrun_mode;
+  /* coefficient RAM port: the last write seen, and the cycle a pass ended */
+  int      port_coef_valid;
+  uint32_t port_coef_addr;
+  int64_t  port_coef_cycle;
+  int64_t  pass_end_cycle;
   int mark_epoch;
   int mark_tone;
   int pop_tone_tag;
@@ -350,6 +359,8 @@ void cwk_core_apb_write_outcome(int pslverr_seen);
 int  cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask);
 int  cwk_core_irq(void);
 int  cwk_core_pass_done(void);
+void cwk_core_port_write(int ram, uint32_t addr, const uint32_t *word);
+int  cwk_pass_settling(void);
 void cwk_core_zero_fill_done(void);
 void cwk_core_host_done(void);
 void cwk_core_clock(void);

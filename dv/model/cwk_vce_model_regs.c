@@ -455,7 +455,7 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
         cwk_m.pass_count = 0;
         cwk_m.sat_count = 0;
         cwk_m.lane_cycles = 0;
-        cwk_m.pass_count_unsure = cwk_m.pass_pending;
+        cwk_m.pass_count_unsure = cwk_pass_settling();
         cwk_m.sat_count_unsure = cwk_queue_has_cancelled();
       }
       return 0;
@@ -503,7 +503,7 @@ static int cwk_write(uint32_t addr, uint32_t data, uint32_t strb) {
       uint32_t clear = cwk_merge(0, data, strb) & CWK_VCE_EVENT_ALL;
       uint32_t unsure = 0;
 
-      if (cwk_m.pass_pending) {
+      if (cwk_pass_settling()) {
         unsure |= CWK_VCE_EVENT_EPOCH;
       }
       if (cwk_m.host_unconfirmed) {
@@ -659,7 +659,7 @@ static uint32_t cwk_event_unsure(void) {
     unsure |= CWK_VCE_EVENT_LEAVE_DISORDER;
   }
 
-  if (cwk_m.pass_pending) {
+  if (cwk_pass_settling()) {
     unsure |= CWK_VCE_EVENT_EPOCH;
   }
   if (cwk_m.host_unconfirmed) {
@@ -732,7 +732,7 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       if (cwk_m.fill_unconfirmed) {
         *mask &= ~CWK_VCE_STATUS_ZERO_FILL;
       }
-      if (cwk_m.pass_pending) {
+      if (cwk_pass_settling()) {
         *mask &= ~CWK_VCE_STATUS_PASS;
       }
       if (cwk_m.host_unconfirmed) {
@@ -817,7 +817,7 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       break;
     case CWK_VCE_PASS_COUNT:
       value = cwk_m.pass_count;
-      if (cwk_m.pass_pending || cwk_m.pass_count_unsure) {
+      if (cwk_pass_settling() || cwk_m.pass_count_unsure) {
         *mask = 0;
       }
       break;
@@ -833,7 +833,7 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
       break;
     case CWK_VCE_EPOCH:
       value = (uint32_t)cwk_m.epoch & 0xFFu;
-      if (cwk_m.pass_pending) {
+      if (cwk_pass_settling()) {
         *mask = 0;
       }
       break;

@@ -260,11 +260,6 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   uint16_t active = 0;
   int line;
 
-  /* a pass stated to have ended before this sync symbol ends before its
-     boundary, so a batch it completed is ACTIVE from here */
-  if (fields->sync && cwk_m.overrun_mode == 0 && cwk_m.pass_pending) {
-    cwk_core_pass_done();
-  }
   cwk_boundary_commands();
   for (line = 0; line < cwk_m.num_lines; line++) {
     if (cwk_m.line_state[line] == CWK_VCE_LINE_ACTIVE) {
@@ -312,19 +307,12 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
 
   cwk_fold_boundary(sym);
 
-  /* sync overrun */
-  if (sym->sync) {
-    int overrun = cwk_m.pass_pending;
-
-    if (cwk_m.overrun_mode == 1 && !cwk_m.pass_pending) {
-      cwk_core_error("overrun stated but no pass is pending");
-    }
-    if (overrun) {
-      sym->overrun = 1;
-      cwk_m.overrun_count++;
-      cwk_m.event_status |= CWK_VCE_EVENT_SYNC_OVERRUN;
-    }
-    cwk_m.overrun_mode = -1;
+  /* Sync overrun: a pass whose last commit write comes in or after the
+     acceptance cycle of this first beat, or that has not yet started */
+  if (sym->sync && cwk_m.pass_pending) {
+    sym->overrun = 1;
+    cwk_m.overrun_count++;
+    cwk_m.event_status |= CWK_VCE_EVENT_SYNC_OVERRUN;
   }
 
   /* Without an overrun every tone carries the epoch of the boundary, so the

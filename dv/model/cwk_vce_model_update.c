@@ -348,6 +348,44 @@ int cwk_core_pass_done(void) {
   return 0;
 }
 
+/* The pass ends with the write of word W-1 of its last tone, which follows
+   the tone's word W-2 in the cycle before. A host write is a single word and
+   never follows the commit burst it would have to interrupt. */
+void cwk_core_port_write(int ram, uint32_t addr, const uint32_t *word) {
+  uint32_t last;
+  int burst;
+
+  (void)word;
+  if (ram != 0) {
+    return;
+  }
+  if (cwk_m.pass_pending && cwk_m.pass_tones > 0) {
+    last = (uint32_t)(cwk_m.pass_tones - 1) * (uint32_t)cwk_m.coef_stride +
+           (uint32_t)cwk_m.coef_words - 1u;
+    burst = cwk_m.port_coef_valid && cwk_m.port_coef_addr + 1u == addr &&
+            cwk_m.port_coef_cycle + 1 == cwk_m.cycle;
+    if (addr == last && burst) {
+      if (cwk_m.fill_unconfirmed &&
+          cwk_m.fill_target >= (uint32_t)cwk_m.pass_tones &&
+          cwk_m.tone_count_cur < (uint32_t)cwk_m.pass_tones) {
+        cwk_core_error("pass end at cycle %lld not told from the zero fill",
+                       (long long)cwk_m.cycle);
+      }
+      cwk_core_pass_done();
+      cwk_m.pass_end_cycle = cwk_m.cycle;
+    }
+  }
+  cwk_m.port_coef_valid = 1;
+  cwk_m.port_coef_addr = addr;
+  cwk_m.port_coef_cycle = cwk_m.cycle;
+}
+
+/* The counter step of a pass that has just ended is not placed to the cycle */
+int cwk_pass_settling(void) {
+  return cwk_m.pass_pending ||
+         (cwk_m.clocked && cwk_m.cycle < cwk_m.pass_end_cycle + CWK_PASS_END_SETTLE);
+}
+
 static int64_t cwk_step(int64_t u, int shift) {
   if (shift >= 0) {
     return u * ((int64_t)1 << shift);

@@ -712,6 +712,14 @@ static void test_host(void) {
  * Error energy, clip, and a pass that ends before its sync symbol leaves
  * ============================================================================ */
 
+/* One coefficient RAM port write in a cycle of its own */
+static void port_write(int address) {
+  svBitVecVal word[4] = {0, 0, 0, 0};
+
+  cwk_model_clock();
+  cwk_model_ram_port_write(0, address, word);
+}
+
 static void test_energy(void) {
   static const int zero[4] = {0, 0, 0, 0};
   svBitVecVal word[4];
@@ -758,10 +766,17 @@ static void test_energy(void) {
   }
   CHECK_EQ("one error", cwk_model_error_count(), 1);
 
-  /* a stated non-overrun takes the pending pass as done */
+  /* the last commit write of the pass, word 2 of tone 15, in the cycle
+     before the next sync symbol's first beat: no overrun */
   push_symbol(64, 1, 0xF, 16, 1, zero, zero);
   CHECK_EQ("pending again", cwk_model_pass_pending(), 1);
-  cwk_model_expect_overrun(0);
+  port_write(62);
+  CHECK_EQ("single write ends nothing", cwk_model_pass_pending(), 1);
+  port_write(60);
+  port_write(61);
+  port_write(62);
+  CHECK_EQ("commit burst ends the pass", cwk_model_pass_pending(), 0);
+  cwk_model_clock();
   push_symbol(80, 1, 0xF, 16, 1, zero, zero);
   CHECK_EQ("no overrun", reg_read(0x0A8), 0);
   CHECK_EQ("epoch 2", cwk_model_epoch(), 2);
@@ -773,6 +788,17 @@ static void test_energy(void) {
   }
   CHECK_EQ("passes", reg_read(0x0AC), 2);
   CHECK_EQ("third pending", cwk_model_pass_pending(), 1);
+
+  /* the last commit write in the acceptance cycle of the first beat */
+  port_write(60);
+  port_write(61);
+  cwk_model_clock();
+  push_symbol(96, 1, 0xF, 16, 1, zero, zero);
+  cwk_model_ram_port_write(0, 62, word);
+  CHECK_EQ("overrun in the same cycle", reg_read(0x0A8), 1);
+  CHECK_EQ("epoch 3", cwk_model_epoch(), 3);
+  CHECK_EQ("nothing pending after the overrun", cwk_model_pass_pending(), 0);
+  CHECK_EQ("overrun drained", drain(), 0);
   CHECK_EQ("errors", cwk_model_error_count(), 1);
 }
 

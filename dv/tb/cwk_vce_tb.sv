@@ -183,18 +183,21 @@ module tb;
   );
 
   cwk_vce_tb_scoreboard u_scoreboard (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .s_tvalid(s_axis_tvalid),
-    .s_tready(s_axis_tready),
-    .s_tdata (s_axis_tdata),
-    .s_tuser (s_axis_tuser),
-    .s_tlast (s_axis_tlast),
-    .m_tvalid(m_axis_tvalid),
-    .m_tready(m_axis_tready),
-    .m_tdata (m_axis_tdata),
-    .m_tuser (m_axis_tuser),
-    .m_tlast (m_axis_tlast)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_tvalid    (s_axis_tvalid),
+    .s_tready    (s_axis_tready),
+    .s_tdata     (s_axis_tdata),
+    .s_tuser     (s_axis_tuser),
+    .s_tlast     (s_axis_tlast),
+    .m_tvalid    (m_axis_tvalid),
+    .m_tready    (m_axis_tready),
+    .m_tdata     (m_axis_tdata),
+    .m_tuser     (m_axis_tuser),
+    .m_tlast     (m_axis_tlast),
+    .coef_wr_en  (coef_ram_wr_en),
+    .coef_wr_addr(coef_ram_wr_addr),
+    .coef_wr_data(coef_ram_wr_data)
   );
 
   cwk_vce_tb_tests u_tests ();

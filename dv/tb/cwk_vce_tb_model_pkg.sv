@@ -18,7 +18,6 @@ package cwk_vce_tb_model_pkg;
   localparam int MODEL_POP_EMPTY = 0;
   localparam int MODEL_POP_BEAT = 1;
   localparam int MODEL_POP_BAD_TAG = -1;
-  localparam int MODEL_OVERRUN_MODEL = -1;
 
   // --------------------------------------------------------------------------
   // Imports
@@ -81,8 +80,11 @@ package cwk_vce_tb_model_pkg;
   import "DPI-C" function int cwk_model_pending_beats();
 
   import "DPI-C" function int cwk_model_pass_pending();
-  import "DPI-C" function int cwk_model_pass_done();
-  import "DPI-C" function void cwk_model_expect_overrun(input int mode);
+  import "DPI-C" function void cwk_model_ram_port_write(
+    input int              ram,
+    input int              addr,
+    input bit [DATA_W-1:0] word
+  );
   import "DPI-C" function void cwk_model_zero_fill_done();
   import "DPI-C" function void cwk_model_host_done();
   import "DPI-C" function void cwk_model_clock();

@@ -20,7 +20,11 @@ module cwk_vce_tb_scoreboard
   input logic                   m_tready,
   input logic [     DATA_W-1:0] m_tdata,
   input logic [TUSER_OUT_W-1:0] m_tuser,
-  input logic                   m_tlast
+  input logic                   m_tlast,
+
+  input logic                   coef_wr_en,
+  input logic [COEF_ADDR_W-1:0] coef_wr_addr,
+  input logic [     DATA_W-1:0] coef_wr_data
 );
 
   localparam longint unsigned REPORT_LIMIT = 8;
@@ -204,6 +208,20 @@ module cwk_vce_tb_scoreboard
   endfunction
 
   // ==========================================================================
+  // RAM write port
+  // ==========================================================================
+  // The model ends a pass at its last commit write, so a write is reported
+  // after the ingress beat of the same cycle.
+  longint unsigned coef_writes = 0;
+
+  function automatic void sample_ram_writes();
+    if (rst_n && coef_wr_en) begin
+      coef_writes = coef_writes + 1;
+      if (model_ready) cwk_model_ram_port_write(0, int'(coef_wr_addr), coef_wr_data);
+    end
+  endfunction
+
+  // ==========================================================================
   // Reset and watchdog
   // ==========================================================================
   // Beats inside the block are lost in a reset, so their debts go too.
@@ -234,6 +252,7 @@ module cwk_vce_tb_scoreboard
     watchdog_step();
     sample_egress();
     sample_ingress();
+    sample_ram_writes();
   end
 
   // ==========================================================================

@@ -30,7 +30,6 @@ module cwk_vce_tb_tests;
   int unsigned        pilot_shift = PILOT_SHIFT_RESET;
   int unsigned        tone_count;
   int unsigned        next_symbol;
-  bit                 watch_epochs = 1'b1;
 
 
   function automatic void fail(input string message);
@@ -481,26 +480,8 @@ module cwk_vce_tb_tests;
   // ==========================================================================
   // Epochs
   // ==========================================================================
-  // Reports each step of the block's epoch counter to the model.
-  task automatic epoch_poll();
-    logic [31:0] value;
-    int          steps;
-    reg_observe(REG_EPOCH, value);
-    if (!tb.rst_n) return;
-    steps = (int'(value[7:0]) - cwk_model_epoch() + 256) % 256;
-    if (steps > 1) fail($sformatf("epoch counter moved by %0d between polls", steps));
-    if (steps >= 1) begin
-      if (cwk_model_pass_done() < 0) fail("epoch counter stepped with no pass pending");
-    end
-  endtask
-
-  task automatic epoch_watch();
-    forever begin
-      repeat (128) @(posedge tb.clk);
-      if (watch_epochs && tb.rst_n && cwk_model_pass_pending() != 0) epoch_poll();
-    end
-  endtask
-
+  // The model ends each pass at its last commit write on the coefficient RAM
+  // port, which the scoreboard reports.
   task automatic wait_pass_done(input int unsigned max_cycles);
     int unsigned waited;
     waited = 0;
@@ -601,9 +582,6 @@ module cwk_vce_tb_tests;
     tb.u_src.configure(SRC_BACK_TO_BACK, seed);
     tb.u_sink.configure(SINK_ALWAYS, seed);
     apply_reset(8);
-    fork
-      epoch_watch();
-    join_none
 
     case (name)
       "smoke":             test_smoke();

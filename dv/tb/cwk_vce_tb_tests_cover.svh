@@ -279,7 +279,6 @@ task automatic test_cover_event_clear();
   int unsigned            wrong;
   logic            [31:0] value;
 
-  watch_epochs = 1'b0;
   reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, 5));
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_HOST_DONE));
 
@@ -344,7 +343,6 @@ task automatic test_cover_event_clear();
   reg_write(REG_EVENT_STATUS, 32'h0000_00FF);
   reg_read(REG_EVENT_STATUS, value);
   check_irq();
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -364,7 +362,6 @@ task automatic test_cover_counter_clear();
 
   tones = min_int(COVER_TONES, MAX_TONES);
   set_tone_count(tones);
-  watch_epochs = 1'b0;
   cover_find_boundary(tones, 7, offset);
 
   foreach (deltas[i]) begin
@@ -386,7 +383,6 @@ task automatic test_cover_counter_clear();
   // back in step with the model
   reg_write(REG_COUNTER_CLEAR, 32'd1);
   reg_read(REG_SYMBOL_COUNT, value);
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -411,7 +407,6 @@ task automatic test_cover_cmd_boundary();
 
   tones = min_int(COVER_TONES, MAX_TONES);
   set_tone_count(tones);
-  watch_epochs = 1'b0;
   cover_find_boundary(tones, 7, offset);
 
   foreach (deltas[i]) begin
@@ -447,7 +442,6 @@ task automatic test_cover_cmd_boundary();
   end
   reg_read(REG_EVENT_STATUS, value);
   if (value[EVENT_CMD_ERROR]) fail("a command near a boundary was refused");
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -475,7 +469,6 @@ task automatic test_cover_scale_activation();
       next_symbol = 1;
     end
     set_tone_count(tones);
-    watch_epochs = 1'b0;
     cover_find_boundary(tones, 7, offset);
 
     cover_idle();
@@ -508,7 +501,6 @@ task automatic test_cover_scale_activation();
     send_data_symbols(1, tones, ALL_LINES, DATA_RANDOM);
     wait_traffic();
   end
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -532,7 +524,6 @@ task automatic test_cover_host_cmd_done();
   logic            [DATA_W-1:0] new_word;
   logic            [DATA_W-1:0] seen;
 
-  watch_epochs = 1'b0;
   reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, HOST_WORD));
 
   // completion cycle
@@ -596,7 +587,6 @@ task automatic test_cover_host_cmd_done();
     reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, HOST_WORD));
   end
   check_coef_image(min_int(COVER_TONES, MAX_TONES));
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -620,7 +610,6 @@ task automatic test_cover_error_host_tap();
   tones = min_int(COVER_TONES, MAX_TONES / 4);
   spare = (2 * tones) * 4;
   set_tone_count(tones);
-  watch_epochs = 1'b0;
 
   for (int unsigned offset = 0; offset < COVER_ERROR_SWEEP; offset++) begin
     cover_idle();
@@ -653,7 +642,6 @@ task automatic test_cover_error_host_tap();
     end
   end
   check_tap_image(2 * tones + 1);
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================

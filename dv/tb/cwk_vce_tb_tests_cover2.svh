@@ -173,7 +173,6 @@ task automatic test_cover2_host_flight();
   line_cmd(CMD_REJOIN, ALL_LINES);
   send_data_symbols(1, tones, ALL_LINES, DATA_SMALL);
   wait_traffic();
-  watch_epochs = 1'b0;
 
   foreach (targets[i]) begin
     tone       = targets[i][0];
@@ -225,7 +224,6 @@ task automatic test_cover2_host_flight();
     wait_traffic();
   end
   check_coef_image(tones);
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -266,7 +264,6 @@ task automatic test_cover2_host_uncommitted();
     address = tone * COEF_STRIDE + plans[i][2];
     word    = cover2_new_word(address);
     cover2_host_setup(address, word);
-    watch_epochs = 1'b0;
     cover2_log_start();
 
     fork
@@ -280,7 +277,6 @@ task automatic test_cover2_host_uncommitted();
     join
     if (error) fail($sformatf("host write to tone %0d during the pass refused", tone));
     host_wait();
-    watch_epochs = 1'b1;
     wait_pass_done(PASS_BOUND);
     wait_traffic();
     cover2_logging = 1'b0;
@@ -345,7 +341,6 @@ task automatic test_cover2_commit_race();
   cover2_pass_bring_up();
 
   // commit delay on an idle block
-  watch_epochs = 1'b0;
   fork
     case_symbol(sync_symbol());
     begin
@@ -355,7 +350,6 @@ task automatic test_cover2_commit_race();
   join
   delay = commit - last_in;
   $display("commit of tone 0 starts %0d cycles after the sync symbol's last beat", delay);
-  watch_epochs = 1'b1;
   wait_pass_done(PASS_BOUND);
   wait_traffic();
 
@@ -364,7 +358,6 @@ task automatic test_cover2_commit_race();
   for (int phase = 0; phase < COVER2_RACE_PHASES; phase++) begin
     first_new = COVER2_RACE_LATE + 1;
     for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
-      watch_epochs = 1'b0;
       old_tag      = cwk_model_epoch();
       cover2_log_start();
       cover_plan(start);
@@ -382,7 +375,6 @@ task automatic test_cover2_commit_race();
         end
       join
       wait_traffic();
-      watch_epochs = 1'b1;
       wait_pass_done(PASS_BOUND);
       cover2_logging = 1'b0;
 
@@ -459,7 +451,6 @@ task automatic test_cover2_collapse_cmd();
   set_feq(1'b1);
   line_cmd(CMD_REJOIN, steady | line_bit);
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_LEAVE_DISORDER));
-  watch_epochs = 1'b0;
 
   last_taken    = -1000;
   first_refused = 1000;
@@ -526,7 +517,6 @@ task automatic test_cover2_collapse_cmd();
     $display("LEAVE is judged against FROZEN from %0d cycles before the irq rise", -first_refused);
   reg_write(REG_EVENT_ENABLE, 32'd0);
   check_irq();
-  watch_epochs = 1'b1;
 endtask
 
 // A symbol with the silent lines sending zero, started as cover_send_at does

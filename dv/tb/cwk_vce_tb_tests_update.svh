@@ -535,7 +535,6 @@ task automatic test_reset_mid_pass();
   send_symbol(sync_symbol(), tones, ALL_LINES, DATA_PILOT);
   send_data_symbols(3, tones, ALL_LINES, DATA_SMALL);
   wait_beats_in(start + tones * NUM_BEATS + tones * 2);
-  watch_epochs = 1'b0;
   reg_observe(REG_STATUS, status);
   if (!status[STATUS_PASS]) fail("no pass running at the reset point");
 
@@ -554,7 +553,6 @@ task automatic test_reset_mid_pass();
   pilot_shift = PILOT_SHIFT_RESET;
   writes      = tb.u_coef_ram.write_count;
   reg_read(REG_STATUS, status);
-  watch_epochs = 1'b1;
   reg_read(REG_EPOCH, value);
   reg_read(REG_PASS_COUNT, value);
   reg_read(REG_LINE_STATE, value);
