@@ -86,6 +86,7 @@ module cwk_vce
   logic                  ing_reg_symbol;
   logic                  ing_reg_malformed;
   logic                  ing_ef_pass_seen;
+  logic [EPOCH_W-1:0]    ing_lc_sym_epoch;
 
   // feq
   logic                  feq_canc_valid;
@@ -223,6 +224,7 @@ module cwk_vce
     .ing_egr_entry            (ing_egr_entry),
     .ing_lc_sym_start         (ing_lc_sym_start),
     .ing_lc_sym_valid         (ing_lc_sym_valid),
+    .ing_lc_sym_epoch         (ing_lc_sym_epoch),
     .ing_all_sym_tone_count   (ing_all_sym_tone_count),
     .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
     .ing_reg_symbol           (ing_reg_symbol),
@@ -447,6 +449,8 @@ module cwk_vce
     // the boundary beat's order entry is pushed in the boundary cycle
     .ing_lc_sym_index      (ing_egr_entry.user.symbol),
     .ing_lc_sym_sync_log2  (ing_all_sym_sync_log2),
+    .ing_lc_sym_epoch      (ing_lc_sym_epoch),
+    .store_lc_epoch        (store_ing_epoch),
     .mon_lc_counts_final   (mon_lc_counts_final),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_store_pass_done),

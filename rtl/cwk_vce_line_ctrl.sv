@@ -21,6 +21,8 @@ module cwk_vce_line_ctrl
   input logic      [TONE_CNT_W-1:0] ing_lc_sym_tone_count,
   input logic      [  SYMBOL_W-1:0] ing_lc_sym_index,
   input logic      [           3:0] ing_lc_sym_sync_log2,
+  input logic      [    EPOCH_W-1:0] ing_lc_sym_epoch,
+  input logic      [    EPOCH_W-1:0] store_lc_epoch,
 
   // monitor and updater
   input logic      mon_lc_counts_final,
@@ -91,6 +93,8 @@ module cwk_vce_line_ctrl
   line_set_t                     activate_d;
   logic                          batch_done_q;
   logic                          batch_done_d;
+  logic          [  EPOCH_W-1:0] done_epoch_q;
+  logic                          done_seen;
 
   line_set_t                     collapsed;
   line_set_t                     cmd_lines;
@@ -103,6 +107,12 @@ module cwk_vce_line_ctrl
   logic                          cmd_refuse;
 
   assign collapsed = mon_lc_collapse & BUILT_LINES;
+
+  // A finished batch or a cleared line acts only at a symbol whose first beat
+  // was accepted after the pass's last commit write. The beat's epoch from
+  // the port has then stepped past the one held here, while a beat taken
+  // earlier and held at the ingress still shows it.
+  assign done_seen = ing_lc_sym_epoch != done_epoch_q;
   assign cmd_lines = reg_lc_cmd_lines & BUILT_LINES;
 
   // ==========================================================================
@@ -125,10 +135,11 @@ module cwk_vce_line_ctrl
       if (pending_q[i].state_pending && (JOIN_EN || !join_acting[i])) begin
         state_moved[i] = pending_q[i].state_target;
       end
-      if (JOIN_EN && batch_done_q && joining_q[i] && state_moved[i] == LINE_JOINING) begin
+      if (JOIN_EN && batch_done_q && done_seen && joining_q[i]
+          && state_moved[i] == LINE_JOINING) begin
         state_moved[i] = LINE_ACTIVE;
       end
-      if (!JOIN_EN && activate_q[i]) begin
+      if (!JOIN_EN && activate_q[i] && done_seen) begin
         state_moved[i] = LINE_ACTIVE;
       end
 
@@ -141,7 +152,7 @@ module cwk_vce_line_ctrl
         state_moved[i] = LINE_IDLE;
       end
 
-      activated[i] = state_moved[i] == LINE_ACTIVE &&
+      activated[i] = state_moved[i] == LINE_ACTIVE && done_seen &&
                      (JOIN_EN ? (batch_done_q && joining_q[i]) : activate_q[i]);
     end
   end
@@ -337,9 +348,9 @@ module cwk_vce_line_ctrl
 
     assign batch_done_now = upd_lc_pass_done && upd_lc_batch_done;
     assign activate_d     = '0;
-    assign batch_done_d   = (batch_done_q && !ing_lc_sym_start) || batch_done_now;
+    assign batch_done_d   = (batch_done_q && !(ing_lc_sym_start && done_seen)) || batch_done_now;
   end else begin : g_no_join
-    assign activate_d   = (ing_lc_sym_start ? '0 : activate_q) | cleared;
+    assign activate_d   = ((ing_lc_sym_start && done_seen) ? '0 : activate_q) | cleared;
     assign batch_done_d = 1'b0;
 
     logic unused_batch_done;
@@ -368,6 +379,15 @@ module cwk_vce_line_ctrl
       clear_q      <= clear_d & BUILT_LINES;
       activate_q   <= activate_d & BUILT_LINES;
       batch_done_q <= batch_done_d;
+    end
+  end
+
+  // epoch before the end of the pass that finished a batch or cleared lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_epoch_q <= '0;
+    end else if (upd_lc_pass_done && (JOIN_EN ? upd_lc_batch_done : (cleared != '0))) begin
+      done_epoch_q <= store_lc_epoch;
     end
   end
 
