@@ -231,6 +231,18 @@ module tb_cwk_vce_ctrl;
     .lc_reg_join_done     (lc_reg_join_done)
   );
 
+  // Every first beat is taken to reach its boundary with the epoch of that
+  // cycle, so a finished pass always acts at the next boundary here.
+  logic [EPOCH_W-1:0] epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (upd_lc_pass_done) begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
   cwk_vce_line_ctrl u_line_ctrl (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -243,6 +255,8 @@ module tb_cwk_vce_ctrl;
     .ing_lc_sym_tone_count (ing_lc_sym_tone_count),
     .ing_lc_sym_index      (ing_lc_sym_index),
     .ing_lc_sym_sync_log2  (reg_all_cfg.sync_log2),
+    .ing_lc_sym_epoch      (epoch_q),
+    .store_lc_epoch        (epoch_q),
     .mon_lc_counts_final   (mon_lc_counts_final),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_lc_pass_done),

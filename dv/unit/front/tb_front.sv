@@ -68,6 +68,9 @@ module tb_front;
   logic       [            3:0] ing_all_sym_sync_log2;
   logic                         ing_reg_symbol;
   logic                         ing_reg_malformed;
+  logic                         ing_ef_pass_seen;
+  logic       [    EPOCH_W-1:0] ing_lc_sym_epoch;
+  logic                         sym_start_q;
 
   logic       [     DATA_W-1:0] tap_bus;
   logic                         feq_canc_valid;
@@ -109,10 +112,12 @@ module tb_front;
       .ing_egr_entry            (ing_egr_entry),
       .ing_lc_sym_start         (ing_lc_sym_start),
       .ing_lc_sym_valid         (ing_lc_sym_valid),
+      .ing_lc_sym_epoch         (ing_lc_sym_epoch),
       .ing_all_sym_tone_count   (ing_all_sym_tone_count),
       .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
       .ing_reg_symbol           (ing_reg_symbol),
-      .ing_reg_malformed        (ing_reg_malformed)
+      .ing_reg_malformed        (ing_reg_malformed),
+      .ing_ef_pass_seen         (ing_ef_pass_seen)
   );
 
   cwk_vce_feq u_feq (
@@ -576,6 +581,16 @@ module tb_front;
              ));
       end
       sym_next <= sym_next + 1;
+    end
+
+    // pass state taken at the port, constant within a phase
+    sym_start_q <= rst_n && ing_lc_sym_start;
+    if (rst_n && ing_lc_sym_start && ing_lc_sym_epoch !== store_ing_epoch) begin
+      fail($sformatf("symbol start epoch %0d, want %0d", ing_lc_sym_epoch, store_ing_epoch));
+    end
+    if (rst_n && sym_start_q && ing_ef_pass_seen !== store_ing_pass_active) begin
+      fail($sformatf("pass seen %b at a symbol start, pass flag %b", ing_ef_pass_seen,
+                     store_ing_pass_active));
     end
     if (rst_n && ing_reg_malformed) got_malformed <= got_malformed + 1;
   end
