@@ -54,12 +54,11 @@ module cwk_vce_formal
   `define CWK_VCE_FORMAL_COMMIT_BOUND 16
 `endif
   localparam int COMMIT_BOUND = `CWK_VCE_FORMAL_COMMIT_BOUND;
-  // A host access may wait as long as its tone is in flight or read and not
-  // yet committed by the pass, and while a client of higher priority takes
-  // its RAM slot. Beside those it may spend one cycle on its own RAM access
-  // and three on a pass read of its tone that waits behind the canceller's
-  // three coefficient reads of a tone (4G - 1 at G = 1).
-  localparam int HOST_SLACK = 4;
+  // A host access waits only for the holds the specification names, and
+  // then completes after its own fixed latency.
+  localparam int HOST_WRITE_LAT = 1;
+  localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
+  localparam int TAP_READ_AHEAD = 3;
   localparam int WAIT_W = 8;
 
   // ==========================================================================
@@ -1093,6 +1092,39 @@ module cwk_vce_formal
     end
   end
 
+  // pass read requests of this cycle and the one before
+  logic              upd_read_req;
+  logic [TONE_W-1:0] upd_read_req_tone;
+  logic              upd_read_req_q;
+  logic [TONE_W-1:0] upd_read_req_tone_q;
+
+  assign upd_read_req = u_dut.upd_store_coef_rd_req;
+  assign upd_read_req_tone = u_dut.upd_store_coef_rd_addr[COEF_ADDR_W-1-:TONE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_read_req_q      <= 1'b0;
+      upd_read_req_tone_q <= '0;
+    end else begin
+      upd_read_req_q      <= upd_read_req;
+      upd_read_req_tone_q <= upd_read_req_tone;
+    end
+  end
+
+  // tones whose first coefficient read the pass has been granted, which
+  // come in ascending order
+  logic [TONE_CNT_W-1:0] pass_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_started_q <= '0;
+    end else if (!u_dut.upd_all_pass_active) begin
+      pass_started_q <= '0;
+    end else if (upd_coef_read && ({1'b0, upd_coef_read_tone} >= pass_started_q)) begin
+      pass_started_q <= {1'b0, upd_coef_read_tone} + TONE_CNT_W'(1);
+    end
+  end
+
   // waits the specification allows
   logic host_in_flight;
   logic host_uncommitted;
@@ -1100,11 +1132,14 @@ module cwk_vce_formal
   logic host_may_wait;
 
   assign host_in_flight = (flights_q[host_tone_q] != '0)
-                       || (ing_flight_start && (ing_flight_tone == host_tone_q));
+                       || (ing_flight_start && (ing_flight_tone == host_tone_q))
+                       || (u_dut.store_ing_commit_pending && (commit_tone == host_tone_q));
   assign host_uncommitted = host_ram_q ?
-      (u_dut.upd_all_pass_active && !pass_committed_q[host_tone_q]) :
+      (FEQ_TRACK_EN && u_dut.upd_all_pass_active && !pass_committed_q[host_tone_q]
+       && ({1'b0, host_tone_q} < pass_started_q + TONE_CNT_W'(TAP_READ_AHEAD))) :
       (pass_read_q[host_tone_q]
-       || (upd_coef_read && (upd_coef_read_tone == host_tone_q)));
+       || (upd_read_req && (upd_read_req_tone == host_tone_q))
+       || (upd_read_req_q && (upd_read_req_tone_q == host_tone_q)));
 
   always_comb begin
     unique case ({host_write_q, host_ram_q})
@@ -1119,18 +1154,41 @@ module cwk_vce_formal
                       || (host_write_q && (!host_ram_q || host_taps_q)
                           && (host_in_flight || host_uncommitted));
 
+  // The access takes its slot in the go cycle and completes a fixed latency
+  // later, so the wait counts only cycles before the go.
+  logic              host_go;
+  logic              host_gone_q;
+  logic [WAIT_W-1:0] host_since_go_q;
+  logic [WAIT_W-1:0] host_latency;
+  logic [WAIT_W-1:0] upd_read_wait_q;
+
+  assign host_go = u_dut.u_coef_store.u_host.read_go || u_dut.u_coef_store.u_host.write_go;
+  assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_busy_q   <= 1'b0;
-      commit_wait_q <= '0;
-      host_free_q   <= '0;
+      host_busy_q     <= 1'b0;
+      host_gone_q     <= 1'b0;
+      host_since_go_q <= '0;
+      commit_wait_q   <= '0;
+      host_free_q     <= '0;
+      upd_read_wait_q <= '0;
     end else begin
       commit_wait_q <= (commit_req && !commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
+      upd_read_wait_q <= (upd_read_req && !upd_coef_read && (upd_read_wait_q != '1)) ?
+          upd_read_wait_q + WAIT_W'(1) : '0;
       if (host_req || host_done) host_busy_q <= host_req;
+      if (host_req || host_done || host_go) host_gone_q <= host_go;
+      if (host_go) begin
+        host_since_go_q <= WAIT_W'(1);
+      end else if (host_gone_q && (host_since_go_q != '1)) begin
+        host_since_go_q <= host_since_go_q + WAIT_W'(1);
+      end
       if (host_req) begin
         host_free_q <= '0;
-      end else if (host_busy_q && !host_done && !host_may_wait && (host_free_q != '1)) begin
+      end else if (host_busy_q && !host_done && !host_gone_q && !host_go && !host_may_wait
+                   && (host_free_q != '1)) begin
         host_free_q <= host_free_q + WAIT_W'(1);
       end
     end
@@ -1141,7 +1199,10 @@ module cwk_vce_formal
     if (!init_q) begin
       assert (commit_wait_q <= WAIT_W'(COMMIT_BOUND));
 `ifdef CWK_VCE_FORMAL_HOST_WAIT
-      assert (host_free_q <= WAIT_W'(HOST_SLACK));
+      assert (host_free_q == '0);
+      assert (!host_done || (host_gone_q && (host_since_go_q == host_latency)));
+      assert (!host_gone_q || (host_since_go_q <= host_latency));
+      assert (!(host_busy_q && host_write_q) || (upd_read_wait_q <= WAIT_W'(COEF_WORDS)));
 `endif
     end
   end

@@ -54,6 +54,10 @@ module cwk_vce_formal_sva
     input logic       [           16:0] reg_store_host_addr,
     input logic                         store_reg_host_done,
     input logic                         store_upd_coef_rd_gnt,
+    input logic                         upd_store_coef_rd_req,
+    input logic                         store_ing_commit_pending,
+    input logic                         host_read_go,
+    input logic                         host_write_go,
     input logic       [COEF_ADDR_W-1:0] upd_store_coef_rd_addr,
     input logic                         upd_store_coef_wr_en,
     input logic       [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
@@ -80,10 +84,11 @@ module cwk_vce_formal_sva
   // read slots, so there it only catches a commit that never ends.
   localparam bit PROOF_SIZE = NUM_LINES <= 2 && MAX_TONES <= 4;
   localparam int COMMIT_BOUND = PROOF_SIZE ? 16 : 4096;
-  // A host access waits as the specification allows, and beyond that at most
-  // one cycle for its own RAM access and three for a pass read of its tone
-  // queued behind the canceller's reads.
-  localparam int HOST_SLACK = 1 + COEF_WORDS;
+  // A host access waits only for the holds the specification names, and
+  // then completes after its own fixed latency.
+  localparam int HOST_WRITE_LAT = 1;
+  localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
+  localparam int TAP_READ_AHEAD = 3;
   localparam int HOST_WATCHDOG = 16384;
   localparam int WAIT_W = PROOF_SIZE ? 8 : 16;
 
@@ -377,16 +382,48 @@ module cwk_vce_formal_sva
     end
   end
 
+  // pass read requests of this cycle and the one before
+  logic              upd_read_req_q;
+  logic [TONE_W-1:0] upd_read_req_tone_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_read_req_q      <= 1'b0;
+      upd_read_req_tone_q <= '0;
+    end else begin
+      upd_read_req_q      <= upd_store_coef_rd_req;
+      upd_read_req_tone_q <= upd_read_tone;
+    end
+  end
+
+  // tones whose first coefficient read the pass has been granted, which
+  // come in ascending order
+  logic [TONE_CNT_W-1:0] pass_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_started_q <= '0;
+    end else if (!upd_all_pass_active) begin
+      pass_started_q <= '0;
+    end else if (store_upd_coef_rd_gnt && ({1'b0, upd_read_tone} >= pass_started_q)) begin
+      pass_started_q <= {1'b0, upd_read_tone} + TONE_CNT_W'(1);
+    end
+  end
+
   // waits the specification allows
   logic host_in_flight;
   logic host_uncommitted;
   logic host_slot_taken;
   logic host_may_wait;
 
-  assign host_in_flight = in_flight(host_tone_q);
+  assign host_in_flight = in_flight(host_tone_q)
+                       || (store_ing_commit_pending && (store_ing_commit_tone == host_tone_q));
   assign host_uncommitted = host_ram_q ?
-      (upd_all_pass_active && !pass_committed_q[host_tone_q]) :
-      (pass_read_q[host_tone_q] || (store_upd_coef_rd_gnt && (upd_read_tone == host_tone_q)));
+      (FEQ_TRACK_EN && upd_all_pass_active && !pass_committed_q[host_tone_q]
+       && ({1'b0, host_tone_q} < pass_started_q + TONE_CNT_W'(TAP_READ_AHEAD))) :
+      (pass_read_q[host_tone_q]
+       || (upd_store_coef_rd_req && (upd_read_tone == host_tone_q))
+       || (upd_read_req_q && (upd_read_req_tone_q == host_tone_q)));
 
   always_comb begin
     unique case ({host_write_q, host_ram_q})
@@ -401,20 +438,42 @@ module cwk_vce_formal_sva
                       || (host_write_q && (!host_ram_q || host_taps_q)
                           && (host_in_flight || host_uncommitted));
 
+  // The access takes its slot in the go cycle and completes a fixed latency
+  // later, so the wait counts only cycles before the go.
+  logic              host_go;
+  logic              host_gone_q;
+  logic [WAIT_W-1:0] host_since_go_q;
+  logic [WAIT_W-1:0] host_latency;
+  logic [WAIT_W-1:0] upd_read_wait_q;
+
+  assign host_go = host_read_go || host_write_go;
+  assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_busy_q   <= 1'b0;
-      commit_wait_q <= '0;
-      host_free_q   <= '0;
-      host_wait_q   <= '0;
+      host_busy_q     <= 1'b0;
+      host_gone_q     <= 1'b0;
+      host_since_go_q <= '0;
+      commit_wait_q   <= '0;
+      host_free_q     <= '0;
+      host_wait_q     <= '0;
+      upd_read_wait_q <= '0;
     end else begin
       commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
+      upd_read_wait_q <= (upd_store_coef_rd_req && !store_upd_coef_rd_gnt
+                          && (upd_read_wait_q != '1)) ? upd_read_wait_q + WAIT_W'(1) : '0;
       if (reg_store_host_req || store_reg_host_done) host_busy_q <= reg_store_host_req;
+      if (reg_store_host_req || store_reg_host_done || host_go) host_gone_q <= host_go;
+      if (host_go) begin
+        host_since_go_q <= WAIT_W'(1);
+      end else if (host_gone_q && (host_since_go_q != '1)) begin
+        host_since_go_q <= host_since_go_q + WAIT_W'(1);
+      end
       if (reg_store_host_req) begin
         host_free_q <= '0;
-      end else if (host_busy_q && !store_reg_host_done && !host_may_wait
-                   && (host_free_q != '1)) begin
+      end else if (host_busy_q && !store_reg_host_done && !host_gone_q && !host_go
+                   && !host_may_wait && (host_free_q != '1)) begin
         host_free_q <= host_free_q + WAIT_W'(1);
       end
       host_wait_q <= (host_busy_q && !store_reg_host_done && (host_wait_q != '1)) ?
@@ -426,7 +485,17 @@ module cwk_vce_formal_sva
   assert property (@(posedge clk) disable iff (!rst_n) commit_wait_q <= WAIT_W'(COMMIT_BOUND));
 
   a_progress_host :
-  assert property (@(posedge clk) disable iff (!rst_n) host_free_q <= WAIT_W'(HOST_SLACK));
+  assert property (@(posedge clk) disable iff (!rst_n) host_free_q == '0)
+  else $error("host access waits with no named hold");
+
+  a_progress_host_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (store_reg_host_done |-> host_gone_q && (host_since_go_q == host_latency))
+    and (host_gone_q |-> host_since_go_q <= host_latency));
+
+  a_progress_host_pass_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_busy_q && host_write_q |-> upd_read_wait_q <= WAIT_W'(COEF_WORDS));
 
   a_progress_host_watchdog :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= 16'(HOST_WATCHDOG));
@@ -453,6 +522,13 @@ module cwk_vce_formal_sva
     mon_upd_valid |-> since_pass_q == GAP_W'(VERDICT_GAP))
   else $error("verdict while a pass runs or in the cycle it ends");
 
+  // The running pass reads the error buffer, so a write now would give it
+  // the errors of two sync symbols.
+  a_error_store_outside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ef_store_wr_en |-> !upd_all_pass_active)
+  else $error("error buffer written while a pass runs");
+
   // ==========================================================================
   // Verdicts as the proofs take them
   // ==========================================================================
@@ -469,52 +545,56 @@ module cwk_vce_formal_sva
 endmodule
 
 bind cwk_vce cwk_vce_formal_sva u_formal_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n_sync),
-    .s_axis_tvalid         (s_axis_tvalid),
-    .s_axis_tready         (s_axis_tready),
-    .s_axis_tdata          (s_axis_tdata),
-    .s_axis_tuser          (s_axis_tuser),
-    .s_axis_tlast          (s_axis_tlast),
-    .m_axis_tvalid         (m_axis_tvalid),
-    .m_axis_tready         (m_axis_tready),
-    .m_axis_tdata          (m_axis_tdata),
-    .m_axis_tuser          (m_axis_tuser),
-    .m_axis_tlast          (m_axis_tlast),
-    .coef_ram_rd_en        (coef_ram_rd_en),
-    .coef_ram_rd_addr      (coef_ram_rd_addr),
-    .coef_ram_wr_en        (coef_ram_wr_en),
-    .coef_ram_wr_addr      (coef_ram_wr_addr),
-    .tap_ram_rd_en         (tap_ram_rd_en),
-    .tap_ram_rd_addr       (tap_ram_rd_addr),
-    .ing_store_flight_start(ing_store_flight_start),
-    .ing_store_flight_tone (ing_store_flight_tone),
-    .canc_store_flight_end (canc_store_flight_end),
-    .canc_store_flight_tone(canc_store_flight_tone),
-    .canc_store_rd_en      (canc_store_rd_en),
-    .canc_store_rd_addr    (canc_store_rd_addr),
-    .ing_store_rd_en       (ing_store_rd_en),
-    .ing_store_rd_addr     (ing_store_rd_addr),
-    .ing_egr_push          (ing_egr_push),
-    .ing_egr_entry         (ing_egr_entry),
-    .upd_store_commit_req  (upd_store_commit_req),
-    .store_upd_commit_gnt  (store_upd_commit_gnt),
-    .store_ing_commit_tone (store_ing_commit_tone),
-    .upd_store_tap_wr_en   (upd_store_tap_wr_en),
-    .upd_store_tap_wr_addr (upd_store_tap_wr_addr),
-    .upd_store_pass_done   (upd_store_pass_done),
-    .reg_store_host_req    (reg_store_host_req),
-    .reg_store_host_write  (reg_store_host_write),
-    .reg_store_host_ram    (reg_store_host_ram),
-    .reg_store_host_addr   (reg_store_host_addr),
-    .store_reg_host_done   (store_reg_host_done),
-    .store_upd_coef_rd_gnt (store_upd_coef_rd_gnt),
-    .upd_store_coef_rd_addr(upd_store_coef_rd_addr),
-    .upd_store_coef_wr_en  (upd_store_coef_wr_en),
-    .upd_store_coef_wr_addr(upd_store_coef_wr_addr),
-    .ef_store_wr_en        (ef_store_wr_en),
-    .fill_coef_wr_en       (u_coef_store.u_host.fill_go),
-    .mon_upd_valid         (mon_upd_valid),
-    .mon_upd_verdict       (mon_upd_verdict),
-    .upd_all_pass_active   (upd_all_pass_active)
+    .clk                      (clk),
+    .rst_n                    (rst_n_sync),
+    .s_axis_tvalid            (s_axis_tvalid),
+    .s_axis_tready            (s_axis_tready),
+    .s_axis_tdata             (s_axis_tdata),
+    .s_axis_tuser             (s_axis_tuser),
+    .s_axis_tlast             (s_axis_tlast),
+    .m_axis_tvalid            (m_axis_tvalid),
+    .m_axis_tready            (m_axis_tready),
+    .m_axis_tdata             (m_axis_tdata),
+    .m_axis_tuser             (m_axis_tuser),
+    .m_axis_tlast             (m_axis_tlast),
+    .coef_ram_rd_en           (coef_ram_rd_en),
+    .coef_ram_rd_addr         (coef_ram_rd_addr),
+    .coef_ram_wr_en           (coef_ram_wr_en),
+    .coef_ram_wr_addr         (coef_ram_wr_addr),
+    .tap_ram_rd_en            (tap_ram_rd_en),
+    .tap_ram_rd_addr          (tap_ram_rd_addr),
+    .ing_store_flight_start   (ing_store_flight_start),
+    .ing_store_flight_tone    (ing_store_flight_tone),
+    .canc_store_flight_end    (canc_store_flight_end),
+    .canc_store_flight_tone   (canc_store_flight_tone),
+    .canc_store_rd_en         (canc_store_rd_en),
+    .canc_store_rd_addr       (canc_store_rd_addr),
+    .ing_store_rd_en          (ing_store_rd_en),
+    .ing_store_rd_addr        (ing_store_rd_addr),
+    .ing_egr_push             (ing_egr_push),
+    .ing_egr_entry            (ing_egr_entry),
+    .upd_store_commit_req     (upd_store_commit_req),
+    .store_upd_commit_gnt     (store_upd_commit_gnt),
+    .store_ing_commit_tone    (store_ing_commit_tone),
+    .upd_store_tap_wr_en      (upd_store_tap_wr_en),
+    .upd_store_tap_wr_addr    (upd_store_tap_wr_addr),
+    .upd_store_pass_done      (upd_store_pass_done),
+    .reg_store_host_req       (reg_store_host_req),
+    .reg_store_host_write     (reg_store_host_write),
+    .reg_store_host_ram       (reg_store_host_ram),
+    .reg_store_host_addr      (reg_store_host_addr),
+    .store_reg_host_done      (store_reg_host_done),
+    .store_upd_coef_rd_gnt    (store_upd_coef_rd_gnt),
+    .upd_store_coef_rd_req    (upd_store_coef_rd_req),
+    .store_ing_commit_pending (store_ing_commit_pending),
+    .host_read_go             (u_coef_store.u_host.read_go),
+    .host_write_go            (u_coef_store.u_host.write_go),
+    .upd_store_coef_rd_addr   (upd_store_coef_rd_addr),
+    .upd_store_coef_wr_en     (upd_store_coef_wr_en),
+    .upd_store_coef_wr_addr   (upd_store_coef_wr_addr),
+    .ef_store_wr_en           (ef_store_wr_en),
+    .fill_coef_wr_en          (u_coef_store.u_host.fill_go),
+    .mon_upd_valid            (mon_upd_valid),
+    .mon_upd_verdict          (mon_upd_verdict),
+    .upd_all_pass_active      (upd_all_pass_active)
 );
