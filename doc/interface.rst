@@ -258,7 +258,10 @@ order given below.
 
 After every tone the canceller leaves one cycle free on the coefficient read
 port, so the host and the update pass are served even when the source never
-pauses.
+pauses. The canceller therefore takes at most W consecutive cycles of the
+coefficient read port. A host access takes its slot in the first cycle in
+which no client ahead of it takes the port and none of the holds of Section
+9.6 applies.
 
 6 Framing Errors and Bypass
 ===========================
@@ -369,8 +372,11 @@ batch, which runs from that boundary until the batch becomes ACTIVE. A JOIN
 that is still pending is not a running batch, so a second JOIN accepted before
 the same boundary joins the same batch. The batch collects its estimates on
 the sync symbols that follow (Section 8.7). When the update pass that
-completes the batch ends, every JOINING line becomes ACTIVE at the next
-symbol boundary and JOIN_DONE is raised. The operations pending for that
+completes the batch ends, every JOINING line becomes ACTIVE and JOIN_DONE is
+raised at the boundary of the first symbol whose first beat is accepted after
+the pass's last commit write, in cycle w + 1 or later with w as in Section
+8.2. A first beat accepted earlier and held at the ingress keeps the lines
+JOINING for its symbol. The operations pending for that
 boundary act first, so a JOINING line with a pending LEAVE goes to IDLE and is
 not activated. JOIN_DONE is raised only when a line becomes ACTIVE.
 
@@ -399,9 +405,9 @@ Membership of the clear set does not show in LINE_PENDING.
 
 Without the joining estimator (CWK_VCE_JOIN_EN = 0), no line is ever
 JOINING. JOIN puts its lines in the clear set at the boundary and leaves their
-state as it is. Each becomes ACTIVE at the first boundary after the pass that
-cleared it, so tracking starts from zero, and JOIN_DONE is raised at that
-boundary. JOIN and REJOIN of such a line stay refused until it is ACTIVE.
+state as it is. Each becomes ACTIVE, and JOIN_DONE is raised, at the boundary
+of the first symbol whose first beat is accepted after the last commit write
+of the pass that cleared it, so tracking starts from zero. JOIN and REJOIN of such a line stay refused until it is ACTIVE.
 
 8 Coefficient Updates
 =====================
@@ -513,7 +519,7 @@ changes nothing.
    Unseeded  Second row                Seeding   S_i = min(S_i, E_i)                         0
    Unseeded  Third row                 Seeding   A_i = 8 L(min(S_i, E_i)), line seeded       0
    Seeded    Not gated                 Accepted  A_i = A_i + floor((8 L(E_i) - A_i) / 8)     0
-   Seeded    Gated, r + 1 < PERSIST    Gated     none                                        r + 1
+   Seeded    Gated, r + 1 < PERSIST    Gated     A_i = A_i + MARGIN                          r + 1
    Seeded    Gated, r + 1 = PERSIST    Gated     A_i = 8 L(E_i)                              0
    ========  ========================  ========  ==========================================  ======
 
@@ -523,8 +529,24 @@ which 20 dB impulses pass the 12 dB margin. In the log domain an accepted
 impulse moves the average by at most an eighth of its excess.
 
 The first average of a line is thus the lowest energy of three sync symbols,
-and an impulse in one of them is not taken as the floor. A lasting rise of the error floor is gated PERSIST times and then
-becomes the new average.
+and an impulse in one of them is not taken as the floor. A lasting rise of the
+error floor is gated PERSIST times and then becomes the new average.
+
+A gated row that does not complete a run enters the average as if its energy
+were clipped to the threshold, A_i + floor((A_i + 8 MARGIN - A_i) / 8), which
+is A_i + MARGIN. The average thus rises by an eighth of the margin per gated
+row (1.5 dB at the default margin). This is needed while lines join. An
+in-service line's error then carries the joiners' uncancelled pilots, and with
+two or more joiners its energy alternates with the Walsh index, because the
+cross term of two joiners follows the Walsh row that is the XOR of their rows.
+Each accepted low-energy row breaks the run of gated rows, so without the rise
+the average would never reach the new floor and the row would be refused on
+every other index for the whole batch. With the rise the average settles about
+10.5 dB above the low level of a lasting alternation, so an alternating rise
+of up to about 22.5 dB is followed. Impulses 20 dB above the floor on 10 % of
+sync symbols lift the average by less than 1 dB, so they are still refused. A_i
+stays within its 11 bits, because a gated row has A_i + MARGIN < 8 L(E_i) <=
+1,528.
 
 Every line restarts after reset and whenever the effective or joining set of
 a well-formed sync symbol, overrun or not, differs from that of the previous
@@ -903,10 +925,27 @@ up the next access while one is busy. An address is outside the RAM at or
 above MAX_TONES x S words for the coefficient RAM and MAX_TONES x 8 words for
 the tap RAM. A host write to a coefficient word of a tone that is in flight, or
 that the running pass has read and not yet committed, waits until the tone
-leaves flight and its commit ends, so the host value is the one that stays. A host
-write to a tap word of region 0 likewise waits while its tone is in flight or
-has a pending commit, and, with FEQ tracking, while the running pass has read
-the tone's taps and not yet committed the tone. Every beat of a tone that is
+leaves flight and its commit ends, so the host value is the one that stays.
+The write also waits while the pass requests a read of a coefficient word of
+its tone, and in the cycle after such a request, because a tone counts as read
+only from the cycle after its first read is granted. The request waits only
+for the canceller's reads, which take at most W consecutive cycles (Section
+5.3), so this hold lasts at most W + 1 cycles at a time. A host write to a tap
+word of region 0 likewise waits while its tone is in flight or has a pending
+commit, and, with FEQ tracking, while a pass runs that has not yet committed
+the tone and the tone lies less than three tones past the last tone whose
+first coefficient read the pass has been granted. The pass reads a tone's taps
+at most two tones ahead of its coefficient words, so this window holds every
+tone whose taps it has read.
+
+A host access waits for nothing else. It takes its RAM slot in the first cycle
+in which none of these holds applies and no client ahead of it takes the port
+(Section 5.3). A write is presented at the RAM port in the cycle after its
+slot and completes in that cycle. A read presents its address in the cycle
+after its slot and completes in the cycle after its data returns, four cycles
+after the slot.
+
+Every beat of a tone that is
 in flight at the HOST_CMD access phase therefore uses the old word, and every
 tone whose first beat is accepted after that access phase uses the new one.
 The outcome is free for a tone accepted earlier that is not yet in flight,
@@ -939,7 +978,8 @@ word or resource is given in the table below.
    HOST_CMD while an access is busy                               Refused with PSLVERR
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
-   Sync symbol starts while a pass runs                           SYNC_OVERRUN, errors not stored, no pass
+   First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
+   First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
    Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
    Collapse of a line in the cycle of a fold boundary             The line is not yet in the fold set
    =============================================================  =================================================
