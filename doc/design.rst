@@ -161,8 +161,15 @@ the ingress, all three from registers updated together.
 A host access is presented by the register unit as a request pulse with its
 fields held until ``store_reg_host_done``. Reads take a free read slot. A
 coefficient write waits while its tone is in flight, has a pending commit, or
-has been read and not yet committed by the running pass. A tap write waits
-for the error former's writes.
+has been read and not yet committed by the running pass. It also waits while
+the updater requests a read of the tone and in the cycle after the request,
+because ``upd_store_read_below`` steps only after the grant, and a request
+that the canceller's reads delay would otherwise let the write through just
+before the pass reads the old word. A tap write waits for the error former's
+writes and, with FEQ tracking, for tones from ``upd_store_commit_below`` to
+three past ``upd_store_read_below``. The block-level checker
+``a_progress_host`` holds every access to these holds and to its fixed
+latency, and ``host_bmc`` proves the same at 2 lines and 4 tones.
 
 3.4 Zero Fill
 -------------
@@ -182,6 +189,27 @@ sends its summary to the monitor four cycles after the symbol-end record. The
 summary is valid only in its ``ef_mon_valid`` cycle. The monitor forms the
 verdict and power estimate two cycles later and sends the verdict to the
 updater, which starts a pass when any row is accepted.
+
+A sync symbol's overrun is decided from the cycle its first beat is accepted
+at the port. Every beat takes the store's pass flag and epoch with it through
+the skid entry. When a symbol's first beat is admitted, the ingress sets
+``ing_ef_pass_seen`` if a pass ran at the port, runs now, or has ended in
+between (the epoch moved), and it keeps the flag set while any pass runs until
+the next symbol is admitted. The error former takes the overrun at the
+symbol's first result from that flag and ``upd_ef_pass_active``. Passes that
+start after the port cycle come only from verdicts of earlier symbols, which
+arrive before the first result, so nothing is decided later than the port
+cycle allows. The store's pass flag falls in the cycle after the last commit
+write, so a first beat accepted in the cycle of that write overruns and one a
+cycle later does not. No error word is therefore written while a pass runs,
+which the block-level assertion ``a_error_store_outside_pass`` checks.
+
+The impulse gate of each line works on the log2 energies of the interface
+specification. A row that the gate refuses short of the persistence count adds
+the margin (GATE[7:0]) to the average, which is the refused energy clipped to
+the threshold and blended in with the usual weight of an eighth. Without it an
+energy that alternates with the Walsh index while lines join breaks every run
+of refusals and is never taken as the floor.
 
 The updater raises ``upd_all_pass_active`` two cycles after the verdict and
 drops it in the cycle of ``upd_store_pass_done``, one cycle after the last

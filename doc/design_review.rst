@@ -19,7 +19,8 @@ robustness target was measured. Case J1 was found by the top-level join
 acceptance test. Cases L1 to L7 come from the review of the leave fold
 (interface Section 8.8), which was added after the other line's residual was
 found to rise 15.35 dB after a disorderly leave. Cases J2, T1 and T2 come
-from the code review of the landed design.
+from the code review of the landed design, case T3 from the top-level test
+sync_overrun in the 8-line build, and case T4 from the host progress proof.
 
 .. table:: Review findings
 
@@ -69,10 +70,11 @@ from the code review of the landed design.
    J1     Serious    A join batch never completes when the impulse gate refuses    A batch completes at its 48th pass at the latest, and the     Top-level test join_strong (seed 1), updater unit test of
                      an in-service row on every odd Walsh index, and JOIN and      joining entries of incomplete rows are zeroed                 the pass bound
                      REJOIN stay refused
-   J2     Serious    While lines join, their uncancelled pilots make an in-        None yet. The gate sees only the row's error energy, and      Top-level tests join_strong (seed 1, listed as failing) and
-                     service row's error energy depend on the Walsh index, and     within a Walsh period no statistic it has separates the       join_impulse
-                     with strong couplings the gate refuses the row on every       joiners' term from an impulse. Listed in the known-issues
-                     other index for the whole batch                               list
+   J2     Serious    While lines join, their uncancelled pilots make an in-        A refused row that does not complete a persistence run lifts  Top-level tests join_strong (seeds 1 and 2) and
+                     service row's error energy depend on the Walsh index, and     the line's average by MARGIN, as its energy entered clipped   join_impulse, monitor unit test against its own gate
+                     with strong couplings the gate refuses the row on every       to the threshold. The average follows an alternating rise of  reference
+                     other index for the whole batch                               up to about 22.5 dB, and an impulse on 10 % of sync symbols
+                                                                                   lifts it by about 0.7 dB
    L1     Serious    The line and set of a fold depend on the cycle in which the   A fold starts only at a fold boundary, at symbol offsets in   Model self-test of fold boundaries, line controller unit
                      previous pass ended, which the reference model cannot see     the sync period that are nonzero multiples of 8               test; top-level test robust
    L2     Serious    A fold started at a sync boundary, or one that runs into the  Fold boundaries lie 8 or more symbols from every sync         Model self-test of fold boundaries at sync periods 16 and
@@ -95,6 +97,15 @@ from the code review of the landed design.
                      8 cycles with the arrival cycle modulo 8, and the CMD_ERROR   admission, so the boundary is the cycle after acceptance.     after the command) and the cover tests, which check the
                      delay is not stated, so tests and software cannot aim at a    The specification states both delays                          boundary at one cycle after acceptance
                      boundary
+   T3     Serious    A sync symbol overran when a pass still ran as its first      The overrun is fixed by the cycle the symbol's first beat is  Top-level test sync_overrun in every build; block-level
+                     result reached the error former, a cycle that no port shows,  accepted against the cycle of the pass's last commit write.   assertion that no error write meets a running pass
+                     so the reference model could take the second pass from        The beat carries the pass state from the port, and the flag
+                     another sync symbol than the design                           holds until the first result. The error buffer is never
+                                                                                   written while a pass runs
+   T4     Minor      A host coefficient write waits while the pass requests a      The specification names that hold, its bound of W + 1 cycles  Formal task host_bmc to depth 42; assertion a_progress_host
+                     read of its tone that the canceller's reads delay, a hold     and the fixed latency of every host access, and the proof     in every top-level test
+                     the specification did not name, so the progress proof and     and the assertion allow no other wait
+                     assertion had to allow slack cycles
    =====  =========  ============================================================  ============================================================  ============================================================
 
 2 Rules from the Second Review
