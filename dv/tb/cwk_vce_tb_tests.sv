@@ -605,6 +605,7 @@ module cwk_vce_tb_tests;
       "pass_backpressure": test_pass_backpressure();
       "b2b_pass_host":     test_b2b_pass_host();
       "sync_overrun":      test_sync_overrun();
+      "sync_overrun_sweep": test_sync_overrun_sweep();
       "tone_raise":        test_tone_raise();
       "mask_converged":    test_mask_converged();
       "track_perturbed":   test_track_perturbed();

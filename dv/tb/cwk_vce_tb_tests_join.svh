@@ -11,6 +11,8 @@ import "DPI-C" function void cwk_chan_set_band_fext(
   input real fext_db_max
 );
 import "DPI-C" function void cwk_chan_dbl_clear(input int line_mask);
+import "DPI-C" cwk_model_join_record = function int join_model_record(input int line);
+import "DPI-C" cwk_model_batch_passes = function int join_model_batch_passes();
 
 // ----------------------------------------------------------------------------
 // Settings of the acceptance runs
@@ -33,6 +35,8 @@ int unsigned join_last_symbol;
 
 typedef struct {
   int  join_syncs;
+  int  batch_passes;
+  int  incomplete_rows;
   int  gated_rows;
   bit  join_done;
   real estimate_mean;
@@ -254,6 +258,12 @@ task automatic join_run(input int unsigned channel_seed, input real fext_min, in
   reg_read(REG_EVENT_STATUS, value);
   result.join_done = value[EVENT_JOIN_DONE];
 
+  // records of the batch, kept until the next batch starts
+  result.batch_passes = join_model_batch_passes();
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (join_model_record(line) != 32'h0000_FFFF) result.incomplete_rows |= 1 << line;
+  end
+
   // gate counts of the batch, which decide its expected length
   result.gated_rows = 0;
   for (int line = 0; line < NUM_LINES; line++) begin
@@ -291,8 +301,9 @@ task automatic join_report(input string name, input join_result_t result, input 
   expected_syncs = JOIN_EN ? SEEDING_SYNCS + WALSH_PERIOD : 1;
 
   $display(
-      "RESULT %s joining_estimator=%0d join_syncs=%0d expected_syncs=%0d gated_rows=%0d join_done=%0d estimate_mean_db=%0.2f estimate_double_db=%0.2f updates=%0d share_45db=%0.3f mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
-      name, JOIN_EN, result.join_syncs, expected_syncs, result.gated_rows, result.join_done,
+      "RESULT %s joining_estimator=%0d join_syncs=%0d expected_syncs=%0d batch_passes=%0d pass_limit=%0d incomplete_rows=0x%04h gated_rows=%0d join_done=%0d estimate_mean_db=%0.2f estimate_double_db=%0.2f updates=%0d share_45db=%0.3f mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
+      name, JOIN_EN, result.join_syncs, expected_syncs, result.batch_passes, BATCH_PASS_LIMIT,
+      result.incomplete_rows, result.gated_rows, result.join_done,
       result.estimate_mean,
       result.estimate_double, JOIN_UPDATES, result.share, result.mean, result.share_double,
       result.mean_double, result.mean - result.mean_double, MATCH_DB, TARGET_SHARE);
@@ -315,6 +326,10 @@ task automatic join_report(input string name, input join_result_t result, input 
                      result.join_syncs, BATCH_PASS_LIMIT));
     end
     if (!result.join_done) fail("JOIN_DONE not raised when the batch became ACTIVE");
+    if (JOIN_EN && (result.incomplete_rows != 0 || result.batch_passes >= BATCH_PASS_LIMIT)) begin
+      fail($sformatf("batch ended at its bound after %0d passes, records of rows 0x%04h incomplete",
+                     result.batch_passes, result.incomplete_rows));
+    end
   end
 
   if (result.mean - result.mean_double > MATCH_DB || result.mean_double - result.mean > MATCH_DB) begin
@@ -359,75 +374,147 @@ task automatic test_join_strong();
   join_report("join_strong", result, 1'b1);
 endtask
 
-// Accepted rows of every line, from LINE_STATS
-task automatic join_accepted(output int unsigned counts[NUM_LINES]);
+// Accepted and gated rows of every line, from LINE_STATS
+task automatic join_verdicts(output int unsigned accepted[NUM_LINES],
+                             output int unsigned gated[NUM_LINES]);
   logic [31:0] value;
   for (int line = 0; line < NUM_LINES; line++) begin
     reg_read(REG_LINE_STATS + 12'(32 * line + STAT_ACCEPTED_COUNT), value);
-    counts[line] = value;
+    accepted[line] = value;
+    reg_read(REG_LINE_STATS + 12'(32 * line + STAT_GATED_COUNT), value);
+    gated[line] = value;
   end
 endtask
 
-// Two lines join beside the others while impulses 20 dB above the error
-// floor hit the in-service lines on 10 % of sync symbols. No row hit by an
-// impulse may be accepted during the batch, and the batch must complete.
-task automatic test_join_impulse();
+typedef struct {
+  int  join_syncs;
+  int  hits;
+  int  seeding_hits;
+  int  accepted_hits;
+  int  ungated_hits;
+  real floor_before;
+  real batch_floor_max;
+  real batch_floor_mean;
+  real mean;
+} impulse_join_t;
+
+// Two lines join beside 14 with impulses at level_db on 10 % of the
+// in-service lines' sync symbols of the batch (none when impulses is 0),
+// then the join estimate and 64 tracking updates when tracking is set
+task automatic impulse_join_run(input bit impulses, input real level_db, input bit tracking,
+                                output impulse_join_t result);
   line_set_t            service;
   line_set_t            effective;
   logic        [  31:0] value;
   int unsigned          accepted_before[NUM_LINES];
   int unsigned          accepted_after [NUM_LINES];
-  int unsigned          hits;
-  int unsigned          accepted_hits;
-  int                   join_syncs;
-  real                  floor_db;
+  int unsigned          gated_before   [NUM_LINES];
+  int unsigned          gated_after    [NUM_LINES];
+  int unsigned          floor_count;
+  real                  level;
+  real                  unused_share;
 
   service = ALL_LINES & ~JOINERS_BESIDE;
+  result  = '{default: 0};
+  result.join_syncs = -1;
+  result.batch_floor_max = -400.0;
+  floor_count = 0;
   join_bring_up(seed + 600, -45.0, -25.0, SCALES_FLAT, 1'b0, service);
   cwk_chan_set_silent(int'(JOINERS_BESIDE));
   for (int i = 0; i < SEEDING_SYNCS + WALSH_PERIOD; i++) join_sync();
   cwk_chan_set_silent(0);
-  floor_db = 0.0;
   for (int line = 0; line < NUM_LINES; line++) begin
-    if (service[line]) floor_db += cwk_chan_dbl_energy_db(line);
+    if (service[line]) result.floor_before += cwk_chan_dbl_energy_db(line);
   end
-  floor_db = floor_db / real'($countones(service));
-  cwk_chan_set_impulse(int'(service), IMPULSE_SHARE, floor_db + IMPULSE_ABOVE_DB);
+  result.floor_before = result.floor_before / real'($countones(service));
+  if (impulses) cwk_chan_set_impulse(int'(service), IMPULSE_SHARE, level_db);
 
   reg_write(REG_EVENT_STATUS, 32'hFF);
   line_cmd(CMD_JOIN, JOINERS_BESIDE);
   if (last_slverr) fail("LINE_CMD JOIN answered with PSLVERR");
 
-  hits          = 0;
-  accepted_hits = 0;
-  join_syncs    = -1;
-  for (int round = 1; round <= JOIN_SYNC_LIMIT && join_syncs < 0; round++) begin
-    join_accepted(accepted_before);
+  // The gate restarts with the batch, so its first rows only seed.
+  for (int round = 1; round <= JOIN_SYNC_LIMIT && result.join_syncs < 0; round++) begin
+    join_verdicts(accepted_before, gated_before);
     join_sync();
     effective = line_set_t'(cwk_model_effective());
-    join_accepted(accepted_after);
+    join_verdicts(accepted_after, gated_after);
     for (int line = 0; line < NUM_LINES; line++) begin
-      if (!service[line] || !effective[line]) continue;
-      if (cwk_chan_impulse_hit(int'(join_last_symbol), line) == 0) continue;
-      hits++;
-      if (accepted_after[line] != accepted_before[line]) begin
-        accepted_hits++;
-        fail($sformatf("round %0d: impulse row of line %0d accepted during the batch", round,
-                       line));
+      if (!service[line] || !effective[line] || model_joining() == '0) continue;
+      level = cwk_chan_dbl_energy_db(line);
+      result.batch_floor_mean += level;
+      floor_count++;
+      if (level > result.batch_floor_max) result.batch_floor_max = level;
+      if (!impulses || cwk_chan_impulse_hit(int'(join_last_symbol), line) == 0) continue;
+      if (round <= SEEDING_SYNCS) begin
+        result.seeding_hits++;
+        continue;
       end
+      result.hits++;
+      if (accepted_after[line] != accepted_before[line]) result.accepted_hits++;
+      if (gated_after[line] == gated_before[line]) result.ungated_hits++;
     end
     reg_read(REG_LINE_STATE, value);
-    if (lines_in_state(value, JOINERS_BESIDE, LINE_ACTIVE)) join_syncs = round - 1;
+    if (lines_in_state(value, JOINERS_BESIDE, LINE_ACTIVE)) result.join_syncs = round - 1;
   end
+  if (floor_count != 0) result.batch_floor_mean = result.batch_floor_mean / real'(floor_count);
   cwk_chan_set_impulse(0, 0.0, 0.0);
+  if (result.join_syncs < 0) begin
+    fail($sformatf("joiners not ACTIVE after %0d sync symbols", JOIN_SYNC_LIMIT));
+  end
 
-  $display(
-      "RESULT join_impulse join_syncs=%0d limit_syncs=%0d impulse_rows=%0d accepted_impulse_rows=%0d floor_db=%0.2f impulse_db=%0.2f",
-      join_syncs, SEEDING_SYNCS + BATCH_PASS_LIMIT, hits, accepted_hits, floor_db,
-      floor_db + IMPULSE_ABOVE_DB);
-  if (hits == 0) fail("no impulse hit an in-service row during the batch");
-  if (join_syncs < 0) fail($sformatf("joiners not ACTIVE after %0d sync symbols", JOIN_SYNC_LIMIT));
+  if (tracking) begin
+    for (int i = 1; i < SEEDING_SYNCS + JOIN_UPDATES; i++) join_sync();
+    chan_measure(ALL_LINES, unused_share, result.mean);
+  end
   check_coef_image(JOIN_TONES);
+endtask
+
+// The robustness criterion for a join, with impulses 20 dB above the floor
+// before the batch: residual after the join and 64 updates within 1 dB of
+// the clean run. In-service errors carry the joiners' pilots during the
+// batch, so those impulses can lie under the floor then and be accepted.
+// A second run puts them 20 dB above the highest in-service error energy of
+// the clean batch, and every such row must be refused.
+task automatic test_join_impulse();
+  impulse_join_t clean;
+  impulse_join_t before_floor;
+  impulse_join_t batch_floor;
+
+  impulse_join_run(1'b0, 0.0, 1'b1, clean);
+  apply_reset(8);
+  impulse_join_run(1'b1, clean.floor_before + IMPULSE_ABOVE_DB, 1'b1, before_floor);
+  $display(
+      "RESULT join_impulse join_syncs=%0d limit_syncs=%0d floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d seeding_rows=%0d accepted_impulse_rows=%0d clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f",
+      before_floor.join_syncs, SEEDING_SYNCS + BATCH_PASS_LIMIT, clean.floor_before,
+      clean.floor_before + IMPULSE_ABOVE_DB, before_floor.hits, before_floor.seeding_hits,
+      before_floor.accepted_hits, clean.mean, before_floor.mean, before_floor.mean - clean.mean,
+      ROBUST_DB);
+  if (before_floor.hits == 0) fail("no impulse hit an in-service row during the batch");
+  if (before_floor.join_syncs > SEEDING_SYNCS + BATCH_PASS_LIMIT) begin
+    fail($sformatf("batch took %0d sync symbols, over its limit of %0d passes",
+                   before_floor.join_syncs, BATCH_PASS_LIMIT));
+  end
+  if (before_floor.mean - clean.mean > ROBUST_DB) begin
+    fail("residual after the join with impulses more than 1 dB above the clean run");
+  end
+
+  apply_reset(8);
+  impulse_join_run(1'b1, clean.batch_floor_max + IMPULSE_ABOVE_DB, 1'b0, batch_floor);
+  $display(
+      "RESULT join_impulse_batch join_syncs=%0d limit_syncs=%0d batch_floor_mean_db=%0.2f batch_floor_max_db=%0.2f impulse_db=%0.2f impulse_rows=%0d seeding_rows=%0d accepted_impulse_rows=%0d ungated_impulse_rows=%0d",
+      batch_floor.join_syncs, SEEDING_SYNCS + BATCH_PASS_LIMIT, clean.batch_floor_mean,
+      clean.batch_floor_max, clean.batch_floor_max + IMPULSE_ABOVE_DB, batch_floor.hits,
+      batch_floor.seeding_hits, batch_floor.accepted_hits, batch_floor.ungated_hits);
+  if (batch_floor.hits == 0) fail("no impulse above the batch floor hit an in-service row");
+  if (batch_floor.accepted_hits != 0 || batch_floor.ungated_hits != 0) begin
+    fail($sformatf("%0d of %0d impulse rows above the batch floor accepted, %0d not refused",
+                   batch_floor.accepted_hits, batch_floor.hits, batch_floor.ungated_hits));
+  end
+  if (batch_floor.join_syncs > SEEDING_SYNCS + BATCH_PASS_LIMIT) begin
+    fail($sformatf("batch with impulses above its floor took %0d sync symbols",
+                   batch_floor.join_syncs));
+  end
 endtask
 
 task automatic dispatch_join(input string name, output bit found);

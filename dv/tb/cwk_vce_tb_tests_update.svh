@@ -359,6 +359,160 @@ task automatic test_sync_overrun();
 endtask
 
 // ----------------------------------------------------------------------------
+// Pass end swept across the first beat of the next sync symbol
+// ----------------------------------------------------------------------------
+// A sync symbol overruns when the last commit write of the running pass comes
+// in or after the acceptance cycle of its first beat. The first beat of the
+// second sync symbol is placed from SWEEP_EARLY cycles before that write to
+// SWEEP_LATE cycles after it, each offset measured at the ports, and every
+// trial ends with the RAM images and the error buffer checked.
+localparam int SWEEP_EARLY = 8;
+localparam int SWEEP_LATE = 8;
+localparam int SWEEP_TRIES = 4;
+localparam int SWEEP_WATCH = 200_000;
+
+// Error buffer, tap RAM region 1, against the model
+task automatic check_error_image(input int unsigned tones);
+  bit          [DATA_W-1:0] expected;
+  logic        [DATA_W-1:0] seen;
+  int unsigned              address;
+  int unsigned              wrong;
+  wrong = 0;
+  for (int unsigned t = 0; t < tones; t++) begin
+    for (int unsigned b = 0; b < NUM_BEATS; b++) begin
+      address = MAX_TONES * 4 + t * 4 + b;
+      cwk_model_ram_read(MODEL_RAM_TAP, int'(address), expected);
+      seen = tb.u_tap_ram.peek(address);
+      if (seen !== expected) begin
+        wrong++;
+        if (wrong <= IMAGE_REPORTS) begin
+          fail($sformatf("error buffer tone %0d group %0d: %032h, model %032h", t, b, seen,
+                         expected));
+        end
+      end
+    end
+  end
+  if (wrong != 0) fail($sformatf("%0d error buffer words differ from the model", wrong));
+endtask
+
+// One pass of a sync symbol, and the next sync symbol offered so that its
+// first beat is accepted offset cycles after delay cycles past the first
+// symbol's last beat. Cycles are tb.cycle at the falling edge.
+task automatic sweep_trial(input int unsigned tones, input int offset,
+                           input longint unsigned delay, output longint unsigned last_in,
+                           output longint unsigned first_in, output longint unsigned pass_end,
+                           output bit overran);
+  int unsigned     first_symbol;
+  int unsigned     second_symbol;
+  int unsigned     last_word;
+  logic     [31:0] overruns_before;
+  logic     [31:0] overruns_after;
+  tuser_in_t       user;
+  bit              last_seen;
+  bit              watched;
+  bit              late;
+
+  last_word = (tones - 1) * COEF_STRIDE + COEF_WORDS - 1;
+  reg_read(REG_OVERRUN_COUNT, overruns_before);
+  first_symbol  = sync_symbol();
+  second_symbol = sync_symbol();
+  last_in       = 0;
+  first_in      = 0;
+  pass_end      = 0;
+  last_seen     = 1'b0;
+  watched       = 1'b0;
+  fork
+    send_symbol(first_symbol, tones, ALL_LINES, DATA_PILOT);
+    begin
+      wait (last_seen || watched);
+      late = 1'b0;
+      @(negedge tb.clk);
+      if (tb.cycle + 1 > last_in + delay + longint'(offset)) late = 1'b1;
+      while (tb.cycle + 1 < last_in + delay + longint'(offset)) @(negedge tb.clk);
+      if (late) $display("offset %0d: second sync symbol offered late", offset);
+      send_symbol(second_symbol, tones, ALL_LINES, DATA_PILOT);
+    end
+    begin
+      for (int n = 0; n < SWEEP_WATCH && (first_in == 0 || pass_end == 0); n++) begin
+        @(negedge tb.clk);
+        user = tb.s_axis_tuser;
+        if (tb.s_axis_tvalid === 1'b1 && tb.s_axis_tready === 1'b1) begin
+          if (tb.s_axis_tlast === 1'b1 && int'(user.symbol) == int'(first_symbol)) begin
+            last_in   = tb.cycle;
+            last_seen = 1'b1;
+          end
+          if (int'(user.symbol) == int'(second_symbol) && user.tone == 0 && user.group == 0 &&
+              first_in == 0) begin
+            first_in = tb.cycle;
+          end
+        end
+        if (last_seen && pass_end == 0 && tb.coef_ram_wr_en === 1'b1 &&
+            int'(tb.coef_ram_wr_addr) == int'(last_word)) begin
+          pass_end = tb.cycle;
+        end
+      end
+      watched = 1'b1;
+    end
+  join
+  wait_traffic();
+  wait_pass_done(PASS_BOUND);
+  reg_read(REG_OVERRUN_COUNT, overruns_after);
+  overran = overruns_after != overruns_before;
+  check_coef_image(tones);
+  check_tap_image(tones);
+  check_error_image(tones);
+endtask
+
+task automatic test_sync_overrun_sweep();
+  int unsigned     tones;
+  int              hits          [SWEEP_EARLY+SWEEP_LATE+1];
+  int              offset_seen;
+  longint unsigned delay;
+  longint unsigned last_in;
+  longint unsigned first_in;
+  longint unsigned pass_end;
+  bit              overran;
+
+  tones = min_int(16, MAX_TONES);
+  set_sync_log2(4);
+  next_symbol = 17;
+  bring_up(tones, TAPS_UNITY, 256, ALL_LINES, 1'b1);
+  seed_gate_pilots(tones);
+  foreach (hits[i]) hits[i] = 0;
+
+  // pass length on an idle block, the second symbol well after it
+  sweep_trial(tones, 4000, 0, last_in, first_in, pass_end, overran);
+  if (pass_end == 0 || overran) fail("calibration pass did not end before the next sync symbol");
+  delay = pass_end - last_in;
+  $display("pass ends %0d cycles after the sync symbol's last beat", delay);
+
+  for (int offset = -SWEEP_EARLY; offset <= SWEEP_LATE; offset++) begin
+    for (int attempt = 0; attempt < SWEEP_TRIES && hits[offset+SWEEP_EARLY] == 0; attempt++) begin
+      sweep_trial(tones, offset, delay, last_in, first_in, pass_end, overran);
+      if (first_in == 0 || pass_end == 0) begin
+        fail($sformatf("offset %0d: first beat or pass end not seen", offset));
+        break;
+      end
+      offset_seen = int'(first_in) - int'(pass_end);
+      $display("RESULT sync_overrun_sweep offset=%0d first_beat=%0d pass_end=%0d overran=%0d",
+               offset_seen, first_in, pass_end, overran);
+      if (overran != (offset_seen <= 0)) begin
+        fail($sformatf(
+             "first beat %0d cycles after the pass's last commit write: overrun %0d, rule %0d",
+             offset_seen, overran, offset_seen <= 0));
+      end
+      if (offset_seen >= -SWEEP_EARLY && offset_seen <= SWEEP_LATE) begin
+        hits[offset_seen+SWEEP_EARLY]++;
+      end
+      if (offset_seen != offset) delay = pass_end - last_in;
+    end
+  end
+  foreach (hits[i]) begin
+    if (hits[i] == 0) fail($sformatf("offset %0d never placed", i - SWEEP_EARLY));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Tone count raised with lines in service
 // ----------------------------------------------------------------------------
 task automatic test_tone_raise();
