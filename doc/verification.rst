@@ -45,7 +45,9 @@ Its parts are listed below.
    RAM models        Both SRAMs, two-cycle read, old data on a read of a word written
                      in the same cycle, backdoor peek and load
    Scoreboard        Every egress beat bit-exactly against the model, including the
-                     bypass flag and epoch tag, latency per tone, egress watchdog
+                     bypass flag and epoch tag, latency per tone, egress watchdog.
+                     Reports every coefficient RAM write to the model, which ends
+                     each pass at its last commit write
    Model over DPI-C  Expected outputs, register values, RAM images after each epoch,
                      channel generator and residual measure
    Cycle watchdog    Ends a test at its cycle limit (2,000,000 unless the test list
@@ -123,6 +125,9 @@ checks every egress beat in every test.
    pass_backpressure       Egress held for 20,000 cycles while a pass runs, the pass completes once
    b2b_pass_host           Source always valid, a pass and host reads and writes still complete
    sync_overrun            Sync periods under 16 refused, back-to-back sync symbols overrun
+   sync_overrun_sweep      The first beat of a sync symbol placed from 8 cycles before to 8 after the
+                           running pass's last commit write, the overrun against the rule at the
+                           ports, RAM images and error buffer after every placement
    tone_raise              Tone count raised with lines in service, added tones zeroed
    mask_converged          A converged line masked for 32 sync symbols, row and column unchanged, residual
                            back at -45 dB after unmasking
@@ -133,15 +138,19 @@ checks every egress beat in every test.
                            leaves in disorder is masked within 2 symbols, its fold pass starts at the
                            next fold boundary, and the other lines keep their residual within 3 dB
    pass_length             Pass length at full load (limit 8 symbols), lane busy while a pass runs
-   join_accept_scales      Every line joins from zero at group scales 4 and 7, batch length, 95 % of pairs
-                           at -45 dB after 64 updates, estimate and result within 1 dB of the
-                           double-precision run, JOIN_DONE
+   join_accept_scales      Every line joins from zero at group scales 4 and 7, batch length, every record
+                           complete before the pass bound of 48, 95 % of pairs at -45 dB after 64
+                           updates, estimate and result within 1 dB of the double-precision run,
+                           JOIN_DONE
    join_beside             Two lines join beside 14 in service, in-service residual during the join
                            within 1 dB of its value before, then the accuracy checks above
    join_strong             The same with every coupling at -25 dB
-   join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor on 10 % of
-                           sync symbols of the in-service lines, no impulse row accepted, the batch
-                           completes
+   join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor before the
+                           batch on 10 % of the in-service lines' sync symbols of the batch: residual
+                           after the join and 64 updates within 1 dB of the run without impulses,
+                           batch within its bound. Then impulses 20 dB above the highest in-service
+                           error energy of that batch: every impulse row after the gate's seeding
+                           refused
    join_collapse           A joiner collapses mid-batch, goes to IDLE without LEAVE_DISORDER, its row and
                            column are cleared, the other joiners complete, refusals until the clear ends
    join_silent             A joiner silent on data symbols completes its join, an active line's collapse
