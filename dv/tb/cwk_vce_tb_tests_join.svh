@@ -385,6 +385,7 @@ endtask
 // Accepted and gated rows of every line, from LINE_STATS
 task automatic join_verdicts(output int unsigned accepted[NUM_LINES],
                              output int unsigned gated[NUM_LINES]);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   for (int line = 0; line < NUM_LINES; line++) begin
     reg_read(REG_LINE_STATS + 12'(32 * line + STAT_ACCEPTED_COUNT), value);
@@ -411,6 +412,7 @@ typedef struct {
 // then the join estimate and 64 tracking updates when tracking is set
 task automatic impulse_join_run(input bit impulses, input real level_db, input bit tracking,
                                 output impulse_join_t result);
+  /*verilator no_inline_task*/
   line_set_t            service;
   line_set_t            effective;
   logic        [  31:0] value;
@@ -485,6 +487,7 @@ endtask
 // A second run puts them 20 dB above the highest in-service error energy of
 // the clean batch, and every such row must be refused.
 task automatic test_join_impulse();
+  /*verilator no_inline_task*/
   impulse_join_t clean;
   impulse_join_t before_floor;
   impulse_join_t batch_floor;

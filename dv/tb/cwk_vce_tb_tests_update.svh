@@ -383,6 +383,7 @@ localparam int SWEEP_WATCH = 200_000;
 
 // Error buffer, tap RAM region 1, against the model
 task automatic check_error_image(input int unsigned tones);
+  /*verilator no_inline_task*/
   bit          [DATA_W-1:0] expected;
   logic        [DATA_W-1:0] seen;
   int unsigned              address;
@@ -412,6 +413,7 @@ task automatic sweep_trial(input int unsigned tones, input int offset,
                            input longint unsigned delay, output longint unsigned last_in,
                            output longint unsigned first_in, output longint unsigned pass_end,
                            output bit overran);
+  /*verilator no_inline_task*/
   int unsigned     first_symbol;
   int unsigned     second_symbol;
   int unsigned     last_word;
@@ -474,6 +476,7 @@ task automatic sweep_trial(input int unsigned tones, input int offset,
 endtask
 
 task automatic test_sync_overrun_sweep();
+  /*verilator no_inline_task*/
   int unsigned     tones;
   int              hits          [SWEEP_EARLY+SWEEP_LATE+1];
   int              offset_seen;
