@@ -204,6 +204,14 @@ write, so a first beat accepted in the cycle of that write overruns and one a
 cycle later does not. No error word is therefore written while a pass runs,
 which the block-level assertion ``a_error_store_outside_pass`` checks.
 
+The line controller applies a finished batch, or without the estimator a
+cleared line, by the same port cycle. At the done pulse of that pass it notes
+the store's epoch, which is the one before the pass ends, and it acts only at
+a boundary whose first beat took another epoch at the port
+(``ing_lc_sym_epoch``). A first beat accepted by the last commit write and
+held at the ingress still carries the old epoch, so its symbol sees the lines
+JOINING.
+
 The impulse gate of each line works on the log2 energies of the interface
 specification. A row that the gate refuses short of the persistence count adds
 the margin (GATE[7:0]) to the average, which is the refused energy clipped to
