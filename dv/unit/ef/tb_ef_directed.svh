@@ -13,7 +13,7 @@
   localparam int DIR_FALL_DEN   = 16;
   localparam int DIR_FALL_AT    = 14;
   localparam int DIR_FALL_X     = 6;
-  localparam int DIR_LATE_SYNCS = 20;
+  localparam int DIR_LATE_SYNCS = 40;
   // verilog_format: on
 
 int n_dir_impulse_rows;
@@ -401,11 +401,13 @@ task automatic dir_falling_floor();
     dir_level_sync(amplitude, amplitude * DIR_FALL_X);
   end
 
-  // 20 dB impulses on every other sync symbol at the final floor
+  // 20 dB impulses on one sync symbol in ten at the final floor. Impulses on
+  // every other symbol would be a rise alternating with the Walsh index,
+  // which the gate is meant to follow.
   dir_late = 1'b1;
   for (int n = 0; n < DIR_LATE_SYNCS; n++) begin
     for (int line = 0; line < MAX_LINES; line++) begin
-      dir_impulse[line] = n % 2 == 1;
+      dir_impulse[line] = n % 10 == 1;
     end
     dir_level_sync(DIR_FLOOR, DIR_IMPULSE_AMP);
   end
