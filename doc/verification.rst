@@ -160,7 +160,8 @@ checks every egress beat in every test.
                            joins the same batch, LEAVE of a joiner, a malformed sync symbol in the batch
    collapse_last_tone      A collapse reaching a quarter of the tones on the last tone is masked from the
                            next symbol
-   impulse_all_lines       An impulse on every line's sync symbol, no row accepted, no coefficient moved
+   impulse_all_lines       An impulse on every line's sync symbol, no row accepted, every gate average
+                           lifted by the margin, no coefficient moved
    cover_cmd_pairs         Two state or two mask commands for one line before a boundary, mask and state
    cover_event_clear       An event raised in the cycle of its W1C clear, the interrupt cycle by cycle
    cover_counter_clear     COUNTER_CLEAR in the boundary cycle in traffic

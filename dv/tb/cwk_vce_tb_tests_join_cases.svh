@@ -691,6 +691,7 @@ task automatic test_impulse_all_lines();
   logic        [      31:0] gated        [NUM_LINES];
   logic        [      31:0] value;
   logic        [      31:0] passes;
+  logic        [      31:0] gate;
   int                       epoch_before;
   int unsigned              moved;
 
@@ -713,9 +714,11 @@ task automatic test_impulse_all_lines();
     case_stat(line, STAT_GATED_COUNT, gated[line]);
   end
   reg_read(REG_PASS_COUNT, passes);
+  reg_read(REG_GATE, gate);
   epoch_before = cwk_model_epoch();
 
-  // impulse on every line
+  // impulse on every line, a first refusal that lifts each average by the
+  // margin
   case_symbol(sync_symbol(), '0, 0, CASE_IMPULSE_NOISE);
   wait_traffic();
   repeat (CASE_SETTLE) @(posedge tb.clk);
@@ -727,8 +730,9 @@ task automatic test_impulse_all_lines();
   reg_read(REG_EPOCH, value);
   for (int line = 0; line < NUM_LINES; line++) begin
     case_stat(line, STAT_ENERGY_AVG, value);
-    if (value != average[line]) begin
-      fail($sformatf("line %0d average went from %0d to %0d", line, average[line], value));
+    if (value != average[line] + 32'(gate[7:0])) begin
+      fail($sformatf("line %0d average went from %0d to %0d, margin %0d", line, average[line],
+                     value, gate[7:0]));
     end
     case_stat(line, STAT_ACCEPTED_COUNT, value);
     if (value != accepted[line]) fail($sformatf("line %0d row accepted under the impulse", line));
@@ -740,7 +744,7 @@ task automatic test_impulse_all_lines();
   check_coef_image(case_tones);
   check_tap_image(case_tones);
 
-  // the next clean sync symbol is judged against the kept averages
+  // the next clean sync symbol is judged against the lifted averages
   case_sync();
   if (cwk_model_epoch() != (epoch_before + 1) % 256) fail("no pass after the clean sync symbol");
   for (int line = 0; line < NUM_LINES; line++) begin
