@@ -167,9 +167,10 @@ because ``upd_store_read_below`` steps only after the grant, and a request
 that the canceller's reads delay would otherwise let the write through just
 before the pass reads the old word. A tap write waits for the error former's
 writes and, with FEQ tracking, for tones from ``upd_store_commit_below`` to
-three past ``upd_store_read_below``. The block-level checker
-``a_progress_host`` holds every access to these holds and to its fixed
-latency, and ``host_bmc`` proves the same at 2 lines and 4 tones.
+three past ``upd_store_read_below``. The block-level checkers
+``a_progress_host`` and ``a_progress_host_latency`` hold every access to these
+holds and to its fixed latency, and ``host_bmc`` checks the same at 2 lines and
+4 tones to depth 42.
 
 3.4 Zero Fill
 -------------
