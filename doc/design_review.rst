@@ -97,11 +97,12 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
                      8 cycles with the arrival cycle modulo 8, and the CMD_ERROR   admission, so the boundary is the cycle after acceptance.     after the command) and the cover tests, which check the
                      delay is not stated, so tests and software cannot aim at a    The specification states both delays                          boundary at one cycle after acceptance
                      boundary
-   T3     Serious    A sync symbol overran when a pass still ran as its first      The overrun is fixed by the cycle the symbol's first beat is  Top-level test sync_overrun in every build; block-level
-                     result reached the error former, a cycle that no port shows,  accepted against the cycle of the pass's last commit write.   assertion that no error write meets a running pass
-                     so the reference model could take the second pass from        The beat carries the pass state from the port, and the flag
-                     another sync symbol than the design                           holds until the first result. The error buffer is never
-                                                                                   written while a pass runs
+   T3     Serious    A sync symbol overran when a pass still ran as its first      The overrun is fixed by the cycle the symbol's first beat is  Top-level tests sync_overrun and sync_overrun_sweep (first
+                     result reached the error former, a cycle that no port shows,  accepted against the cycle of the pass's last commit write.   beat from 8 cycles before to 8 after the last commit write)
+                     so the reference model could take the second pass from        The beat carries the pass state from the port, and the flag   in the default, min and 8-line builds; block-level assertion
+                     another sync symbol than the design                           holds until the first result. The error buffer is never       that no error write meets a running pass
+                                                                                   written while a pass runs, and a finished batch acts by the
+                                                                                   same port cycle
    T4     Minor      A host coefficient write waits while the pass requests a      The specification names that hold, its bound of W + 1 cycles  Formal task host_bmc to depth 42; assertion a_progress_host
                      read of its tone that the canceller's reads delay, a hold     and the fixed latency of every host access, and the proof     in every top-level test
                      the specification did not name, so the progress proof and     and the assertion allow no other wait
