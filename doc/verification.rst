@@ -318,8 +318,10 @@ into every top-level test. The results below were measured by ``make formal``.
    stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
    progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
    progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, from reset
-   host_bmc        BMC           42     42 cycles    A host access waits only as Host RAM Access
-                                                     and Access Priorities allow, within 4 cycles
+   host_bmc        BMC           42     42 cycles    A host access waits only for the holds of
+                                                     Host RAM Access and Access Priorities, and
+                                                     completes 1 (write) or 4 (read) cycles after
+                                                     its slot
    store prove     k-induction   24     every cycle  No commit in flight, exact flight table, lock
                                                      held for the burst, held beat released in time
    store bmc       BMC           40     40 cycles    The same, from reset
@@ -348,18 +350,24 @@ progress_bmc with the former fixed bound of 64 cycles failed at step 72 on
 such a wait of 66 cycles: a flight of the tone, the pass's read and commit of
 it, a new flight that began as the commit ended, a zero fill around two
 commit bursts, a third flight and a second zero fill. Every cycle of that
-wait is one the specification allows. host_bmc therefore tracks the flights, pass reads and
-commits of every tone and the slots taken on each RAM port, and counts only
-the cycles in which the access waits for none of these. At most 4 such cycles
-are allowed (``HOST_SLACK``): one for the access itself and three in which the
-pass's read of the tone waits behind the canceller's three coefficient reads
-of a tone (4G - 1 at G = 1), because the store already holds the write while
-that read is requested. A region 0 tap write may also wait while the pass runs
-and has not committed its tone. In the top-level tests the same count is
-asserted with a slack of 1 + W cycles (``a_progress_host``), and a watchdog of
-16,384 cycles catches a host access that never ends. A copy of the store
-that also holds a coefficient write for the whole pass, a deliberate test
-fault outside the product, fails host_bmc at step 12.
+wait is one the specification allows. host_bmc therefore tracks the flights,
+pass reads and commits of every tone and the slots taken on each RAM port,
+and allows a wait before the access takes its slot only for the holds that
+Host RAM Access names: a client ahead of it on the port, its tone in flight or
+with a pending commit, its tone read and not yet committed, the pass
+requesting a read of its tone and the cycle after, and for a region 0 tap
+write with FEQ tracking the window of tones the pass may have read. No slack
+cycle is allowed. The access must then complete exactly 1 cycle (write) or 4
+cycles (read) after its slot, and while a host write waits the pass's
+coefficient read request may wait at most W cycles. The top-level tests
+assert the same properties (``a_progress_host``,
+``a_progress_host_latency``, ``a_progress_host_pass_read``), and a watchdog of
+16,384 cycles catches a host access that never ends. host_bmc passed to depth
+42 in 179 seconds at a load average near 20
+(``make -f formal/top/formal.mk formal-top-host_bmc``). The deliberate test
+fault of the store that also holds a coefficient write for the whole pass,
+applied to a copy outside the product, failed the earlier form of host_bmc at
+step 12 and has not been run against this form.
 
 The progress tasks take the monitor's verdict as a free input, allowed in any
 cycle except while a pass runs and in the cycle it ends. That is the rule the
