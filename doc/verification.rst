@@ -45,7 +45,9 @@ Its parts are listed below.
    RAM models        Both SRAMs, two-cycle read, old data on a read of a word written
                      in the same cycle, backdoor peek and load
    Scoreboard        Every egress beat bit-exactly against the model, including the
-                     bypass flag and epoch tag, latency per tone, egress watchdog
+                     bypass flag and epoch tag, latency per tone, egress watchdog.
+                     Reports every coefficient RAM write to the model, which ends
+                     each pass at its last commit write
    Model over DPI-C  Expected outputs, register values, RAM images after each epoch,
                      channel generator and residual measure
    Cycle watchdog    Ends a test at its cycle limit (2,000,000 unless the test list
@@ -131,6 +133,9 @@ checks every egress beat in every test.
    pass_backpressure       Egress held for 20,000 cycles while a pass runs, the pass completes once
    b2b_pass_host           Source always valid, a pass and host reads and writes still complete
    sync_overrun            Sync periods under 16 refused, back-to-back sync symbols overrun
+   sync_overrun_sweep      The first beat of a sync symbol placed from 8 cycles before to 8 after the
+                           running pass's last commit write, the overrun against the rule at the
+                           ports, RAM images and error buffer after every placement
    tone_raise              Tone count raised with lines in service, added tones zeroed
    mask_converged          A converged line masked for 32 sync symbols, row and column unchanged, residual
                            back at -45 dB after unmasking
@@ -141,15 +146,19 @@ checks every egress beat in every test.
                            leaves in disorder is masked within 2 symbols, its fold pass starts at the
                            next fold boundary, and the other lines keep their residual within 3 dB
    pass_length             Pass length at full load (limit 8 symbols), lane busy while a pass runs
-   join_accept_scales      Every line joins from zero at group scales 4 and 7, batch length, 95 % of pairs
-                           at -45 dB after 64 updates, estimate and result within 1 dB of the
-                           double-precision run, JOIN_DONE
+   join_accept_scales      Every line joins from zero at group scales 4 and 7, batch length, every record
+                           complete before the pass bound of 48, 95 % of pairs at -45 dB after 64
+                           updates, estimate and result within 1 dB of the double-precision run,
+                           JOIN_DONE
    join_beside             Two lines join beside 14 in service, in-service residual during the join
                            within 1 dB of its value before, then the accuracy checks above
    join_strong             The same with every coupling at -25 dB
-   join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor on 10 % of
-                           sync symbols of the in-service lines, no impulse row accepted, the batch
-                           completes
+   join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor before the
+                           batch on 10 % of the in-service lines' sync symbols of the batch: residual
+                           after the join and 64 updates within 1 dB of the run without impulses,
+                           batch within its bound. Then impulses 20 dB above the highest in-service
+                           error energy of that batch: every impulse row after the gate's seeding
+                           refused
    join_collapse           A joiner collapses mid-batch, goes to IDLE without LEAVE_DISORDER, its row and
                            column are cleared, the other joiners complete, refusals until the clear ends
    join_silent             A joiner silent on data symbols completes its join, an active line's collapse
@@ -159,7 +168,8 @@ checks every egress beat in every test.
                            joins the same batch, LEAVE of a joiner, a malformed sync symbol in the batch
    collapse_last_tone      A collapse reaching a quarter of the tones on the last tone is masked from the
                            next symbol
-   impulse_all_lines       An impulse on every line's sync symbol, no row accepted, no coefficient moved
+   impulse_all_lines       An impulse on every line's sync symbol, no row accepted, every gate average
+                           lifted by the margin, no coefficient moved
    cover_cmd_pairs         Two state or two mask commands for one line before a boundary, mask and state
    cover_event_clear       An event raised in the cycle of its W1C clear, the interrupt cycle by cycle
    cover_counter_clear     COUNTER_CLEAR in the boundary cycle in traffic
@@ -316,8 +326,10 @@ into every top-level test. The results below were measured by ``make formal``.
    stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
    progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
    progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, from reset
-   host_bmc        BMC           42     42 cycles    A host access waits only as Host RAM Access
-                                                     and Access Priorities allow, within 4 cycles
+   host_bmc        BMC           42     42 cycles    A host access waits only for the holds of
+                                                     Host RAM Access and Access Priorities, and
+                                                     completes 1 (write) or 4 (read) cycles after
+                                                     its slot
    store prove     k-induction   24     every cycle  No commit in flight, exact flight table, lock
                                                      held for the burst, held beat released in time
    store bmc       BMC           40     40 cycles    The same, from reset
@@ -346,18 +358,24 @@ progress_bmc with the former fixed bound of 64 cycles failed at step 72 on
 such a wait of 66 cycles: a flight of the tone, the pass's read and commit of
 it, a new flight that began as the commit ended, a zero fill around two
 commit bursts, a third flight and a second zero fill. Every cycle of that
-wait is one the specification allows. host_bmc therefore tracks the flights, pass reads and
-commits of every tone and the slots taken on each RAM port, and counts only
-the cycles in which the access waits for none of these. At most 4 such cycles
-are allowed (``HOST_SLACK``): one for the access itself and three in which the
-pass's read of the tone waits behind the canceller's three coefficient reads
-of a tone (4G - 1 at G = 1), because the store already holds the write while
-that read is requested. A region 0 tap write may also wait while the pass runs
-and has not committed its tone. In the top-level tests the same count is
-asserted with a slack of 1 + W cycles (``a_progress_host``), and a watchdog of
-16,384 cycles catches a host access that never ends. A copy of the store
-that also holds a coefficient write for the whole pass, a deliberate test
-fault outside the product, fails host_bmc at step 12.
+wait is one the specification allows. host_bmc therefore tracks the flights,
+pass reads and commits of every tone and the slots taken on each RAM port,
+and allows a wait before the access takes its slot only for the holds that
+Host RAM Access names: a client ahead of it on the port, its tone in flight or
+with a pending commit, its tone read and not yet committed, the pass
+requesting a read of its tone and the cycle after, and for a region 0 tap
+write with FEQ tracking the window of tones the pass may have read. No slack
+cycle is allowed. The access must then complete exactly 1 cycle (write) or 4
+cycles (read) after its slot, and while a host write waits the pass's
+coefficient read request may wait at most W cycles. The top-level tests
+assert the same properties (``a_progress_host``,
+``a_progress_host_latency``, ``a_progress_host_pass_read``), and a watchdog of
+16,384 cycles catches a host access that never ends. host_bmc passed to depth
+42 in 179 seconds at a load average near 20
+(``make -f formal/top/formal.mk formal-top-host_bmc``). The deliberate test
+fault of the store that also holds a coefficient write for the whole pass,
+applied to a copy outside the product, failed the earlier form of host_bmc at
+step 12 and has not been run against this form.
 
 The progress tasks take the monitor's verdict as a free input, allowed in any
 cycle except while a pass runs and in the cycle it ends. That is the rule the
