@@ -381,6 +381,16 @@ equivalent to the design by SymbiYosys miters listed in
 and every proof is a make target of its own, so they run side by side with the
 other checks. No row is waived.
 
+Each test command of the table first runs once in an unmutated copy of the
+tree, and it must pass there. Its time T, taken in the same run, sets the
+wall-clock limit of every row that uses the command to 4T + 600 s, so a
+loaded machine does not end a row. A row that reaches its limit fails
+``make mutants`` and is never counted as a kill. A hung mutant is ended long
+before that by its testbench's cycle watchdog, which is a kill. At the limit
+the row's whole process group is ended, so no make or compiler outlives the
+row's copy. Commands that differ only in the tests they run first share one
+unmutated run. ``make -n mutants`` prints the commands and runs nothing.
+
 8 Not Yet Covered
 =================
 
@@ -395,15 +405,22 @@ its build folder (9 lines and 3 branches in the last run).
 9 Per-Landing Run
 =================
 
-``.ci/run`` installs the packages it lacks and runs one make over every part
-(``make -k test coverage mutants formal lint elab``), on as many jobs as
-``nproc`` gives. Each configuration of the top-level testbench is built once,
-with coverage, and Verilator's split C++ is compiled by a make that shares the
-same job slots. Every unit test, top-level run, mutant row, equivalence proof
-and formal task is a target of its own. Where a run makes the testbench
-builds, the other parts wait for them. Each build holds one large C++ file,
-the function of the testbench's test process with every test task in line,
-which Verilator cannot split, and it is the longest job of the run.
+``.ci/run`` installs the packages it lacks (ccache among them) and runs one
+make over every part (``make -k test coverage mutants formal lint elab``), on
+as many jobs as ``nproc`` gives. Each configuration of each top-level
+testbench is built once, with coverage for the canceller, and Verilator's
+split C++ is compiled at -O1 by a make that shares the same job slots. Every
+unit test, top-level run, mutant row, equivalence proof and formal task is a
+target of its own. Where a run makes the canceller's testbench builds, the
+other parts wait for them.
+
+Every task of the two top-level testbenches' test modules carries Verilator's
+``no_inline_task`` metacomment, so each test and each helper is a C++
+function of its own. Inlined, they made one function of about 264,000 lines
+in the default build, which the compiler could only build alone and which
+took the first 17 to 20 minutes of a run. Verilator's makefiles compile
+through ccache, with the cache in ``build/ccache``, so a mutant's copy and
+its unmutated reference run compile only the files that differ.
 
 A further block joins the run through a make fragment named in
 ``BLOCK_FRAGMENTS``. It appends its targets to ``LINT_TARGETS``,
@@ -411,22 +428,105 @@ A further block joins the run through a make fragment named in
 to ``TEST_ENTRIES`` (as id:log), and its Verilator runs to ``COV_ENTRIES``,
 with their coverage files in the coverage data folder.
 
-The aims are 30 minutes on 8 cores and 90 minutes on 2 cores, and a landing
-may take 120 minutes. Two whole runs of ``.ci/run`` were timed on this
-machine, each in a fresh clone with an empty HOME, and each with the other
-run or other work beside it, so both are upper bounds. Neither run meets its
-aim.
+9.1 Targets
+-----------
+
+A whole run of ``.ci/run`` on the final tree, with nothing else running, must
+take at most 30 minutes on 8 cores and at most 75 minutes on 2 cores
+(``taskset -c 0,1``). A landing may take 120 minutes.
+
+9.2 Measured Parts
+------------------
+
+The builds below were measured one at a time on the 8-core machine while
+other work ran beside them, at the load averages given, so every figure is an
+upper bound. CPU time is user plus system time and depends far less on the
+load than the wall-clock time.
+
+.. table:: Default top-level testbench build
+
+   ===========================  ============================  =====  ========  ========
+   Build                        Jobs                          Load   Wall      CPU
+   ===========================  ============================  =====  ========  ========
+   Test tasks in line, -Os      ``make -j1``                  20-27  2,265 s   1,348 s
+   Out of line, -O1, no cache   ``taskset -c 0,1 make -j2``   19     179 s     171 s
+   The same, cache filled       ``taskset -c 0,1 make -j2``   18     15 s      14 s
+   ===========================  ============================  =====  ========  ========
+
+Each figure is ``make build/tb/vl_default/Vtb`` from a clean build folder,
+the first in an export of the earlier tree.
+Verilator's output fell from 29.0 MB in 28 files, one of them 20.6 MB, to
+11.5 MB in 31 files of at most 2.2 MB. With the cache filled every one of the
+39 compiles was a hit. The precoder's 64-tone build
+(``make -f dv/pcd/pcd.mk build/pcd/vl_t64/Vtb``, no cache) was measured the
+same way.
+
+.. table:: Precoder 64-tone testbench build
+
+   ===========================  ==========================  =====  ========  ========
+   Build                        Jobs                        Load   Wall      CPU
+   ===========================  ==========================  =====  ========  ========
+   Test tasks in line, -Os      ``taskset -c 0,1``, 2 jobs  20     391 s     353 s
+   Out of line, -O1             ``taskset -c 0,1``, 2 jobs  20     91 s      82 s
+   ===========================  ==========================  =====  ========  ========
+
+A mutant row's copy shares the cache with its unmutated reference run. For
+row 8 (``make build/mutants/8.verdict``, at a load of 18 to 21) the reference
+run took 45 s, the row was killed, and 15 of the 26 compiles of the two runs
+were cache hits.
+
+The C++ optimization level was chosen on one Verilator output of the
+out-of-line default build, compiled by its own makefile
+(``make -j1 -f Vtb.mk OPT_FAST=-O1``, and so on) at loads of 19 to 27. Three
+of its tests (random_coef, lane_busy and reset_traffic, seed 1) were run on
+each binary.
+
+.. table:: C++ optimization level of the testbench builds
+
+   =====  =============  ==============
+   Level  Compile CPU    Three runs CPU
+   =====  =============  ==============
+   -O0    118 s          141 s for random_coef alone
+   -O1    160 s          89 s
+   -Os    171 s (-j2)    93 s
+   -O2    216 s          85 s
+   =====  =============  ==============
+
+-O0 makes the runs six times slower. -O1 compiles faster than Verilator's
+default of -Os and runs no slower, and -O2 saves about 4 % of run time for
+35 % more compile time, a difference within the noise of a loaded machine.
+
+With the tasks out of line, the 53 default-build runs of the test list, run
+on the -Os binary one by one with the plusargs that ``make test`` gives, had
+the same results as before: 50 passed, and join_strong (seeds 1 and 2) and
+join_impulse failed as the known-issues list records, with the same figures.
+The 29 Verilator runs of the precoder's 64-tone build passed
+(``make -f dv/pcd/pcd.mk`` with their log targets).
+
+9.3 Whole Runs
+--------------
+
+Two whole runs of ``.ci/run`` were timed on an earlier tree, each in a fresh
+clone with an empty HOME, and each with the other run or other work beside
+it. Neither met its aim. The final tree's figures are measured by a whole run
+of ``.ci/run`` with nothing else running.
 
 .. table:: Whole per-landing run times
 
    ====================  ====================  ==========  =====================================
    Cores                 Tree                  Time        Beside it
    ====================  ====================  ==========  =====================================
-   6 of 8 (taskset 0-5)  final but for two     2,499 s     the 2-core run below on the other
-                         known-issues lines                two cores for its first 20 minutes
-   2 of 8 (taskset 6,7)  earlier, with the     5,466 s     other work on the remaining cores
-                         precoder's mutant
-                         rows failing at once
+   6 of 8 (taskset 0-5)  test tasks in line,   2,499 s     the 2-core run below on the other
+                         final but for two                 two cores for its first 20 minutes
+                         known-issues lines
+   2 of 8 (taskset 6,7)  test tasks in line,   5,466 s     other work on the remaining cores
+                         the precoder's
+                         mutant rows failing
+                         at once
+   8                     final                 not yet     nothing
+                                               measured
+   2 (taskset 0,1)       final                 not yet     nothing
+                                               measured
    ====================  ====================  ==========  =====================================
 
 In the 6-core run every part passed except ``make test``, which failed only on
@@ -434,8 +534,5 @@ the 8-line sync_overrun run, listed as a known failure after that run began.
 The testbench builds took the first 17 to 20 minutes, and the default build's
 long tests and the precoder's whole-block contract check (about 8 minutes)
 took the rest. In the 2-core run the precoder's 30 mutant rows read their test
-logs from a wrong folder and ended at once without a verdict, so a 2-core run
-of the final tree takes longer than the figure above, which already misses
-the aim. Each build holds one large C++ file, the function of the testbench's
-test process with every test task in line, which Verilator cannot split, and
-it is the longest job of the run.
+logs from a wrong folder and ended at once without a verdict, so it ran less
+than a 2-core run of a tree with working rows.
