@@ -322,9 +322,11 @@ def run(args):
                 for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict = job.result()
+            # A proof or a waiver answers for a survivor only, never for a
+            # time-out, a build error or a run without a verdict.
             if verdict == "SURVIVED" and row["id"] in proved:
                 verdict = "equivalent (proved)"
-            elif verdict != "killed" and row["id"] in waived:
+            elif verdict == "SURVIVED" and row["id"] in waived:
                 verdict += " (waived: " + waived[row["id"]] + ")"
             elif verdict != "killed":
                 failed += 1
