@@ -500,7 +500,11 @@ With the tasks out of line, the 53 default-build runs of the test list, run
 on the -Os binary one by one with the plusargs that ``make test`` gives, had
 the same results as before: 50 passed, and join_strong (seeds 1 and 2) and
 join_impulse failed as the known-issues list records, with the same figures.
-The 29 Verilator runs of the precoder's 64-tone build passed
+The 44 runs of the min, l2t4 and l8 builds, made and run by ``make -j2``
+with their log targets, passed but for the 8-line sync_overrun run, which
+failed as the known-issues list records. That make took 627 s of wall time
+and 722 s of CPU time for the three builds and the 44 runs, at a load near
+20. The 29 Verilator runs of the precoder's 64-tone build passed
 (``make -f dv/pcd/pcd.mk`` with their log targets).
 
 9.3 Whole Runs
