@@ -385,11 +385,19 @@ Each test command of the table first runs once in an unmutated copy of the
 tree, and it must pass there. Its time T, taken in the same run, sets the
 wall-clock limit of every row that uses the command to 4T + 600 s, so a
 loaded machine does not end a row. A row that reaches its limit fails
-``make mutants`` and is never counted as a kill. A hung mutant is ended long
-before that by its testbench's cycle watchdog, which is a kill. At the limit
+``make mutants`` and is never counted as a kill. A mutant that hangs the
+design is caught well before that by its testbench's cycle watchdog or fixed
+run length, which is a kill. At the limit
 the row's whole process group is ended, so no make or compiler outlives the
 row's copy. Commands that differ only in the tests they run first share one
 unmutated run. ``make -n mutants`` prints the commands and runs nothing.
+
+The table's rows use nine test commands, and the unmutated run of each
+passed, in 21 s (the precoder's feedback unit) to 405 s (the error former's
+unit test at 16 lines), so the longest row limit is 2,220 s. Eight of them
+took 721 s of wall time and 1,134 s of CPU time together (``make -k -j2`` of
+their ``build/mutants/reference_*.time`` targets, at a load of 12 to 20), and
+the ninth (row 8's) took 45 s alone.
 
 8 Not Yet Covered
 =================
