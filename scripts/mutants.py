@@ -34,8 +34,8 @@ ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 # A row's limit is a wide margin over the unmutated run of its command, so
-# that a loaded machine does not end a row. A hung mutant is ended by its
-# testbench's cycle watchdog long before this.
+# that a loaded machine does not end a row. A mutant that hangs the design is
+# caught long before this by the testbench's cycle watchdog or run length.
 LIMIT_FACTOR = 4
 LIMIT_FLOOR = 600
 REFERENCE_TIMEOUT = 3600
