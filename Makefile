@@ -127,7 +127,7 @@ COV_EXCLUSIONS := dv/coverage/exclusions.vlt
 COV_SOURCES    := dv/coverage/cwk_vce_cover.sv $(COV_LIST) $(COV_EXCLUSIONS)
 COV_DATA_DIR   := $(BUILD_DIR)/cov/data
 
-# The C++ of the model's evaluation is compiled at -O1, which builds faster
+# Verilator's fast C++ is compiled at -O1, which builds faster
 # than Verilator's default of -Os and runs the long tests no slower.
 SIM_OPT := -O1
 
