@@ -512,7 +512,7 @@ The 44 runs of the min, l2t4 and l8 builds, made and run by ``make -j2``
 with their log targets, passed but for the 8-line sync_overrun run, which
 failed as the known-issues list records. That make took 627 s of wall time
 and 722 s of CPU time for the three builds and the 44 runs, at a load near
-20. The 29 Verilator runs of the precoder's 64-tone build passed
+20. All 61 Verilator runs of the precoder's four builds passed
 (``make -f dv/pcd/pcd.mk`` with their log targets).
 
 9.3 Whole Runs
