@@ -458,6 +458,7 @@ load than the wall-clock time.
    ===========================  ============================  =====  ========  ========
    Test tasks in line, -Os      ``make -j1``                  20-27  2,265 s   1,348 s
    Out of line, -O1, no cache   ``taskset -c 0,1 make -j2``   19     179 s     171 s
+   Out of line, -O1, no cache   ``taskset -c 0,1 make -j2``   7-8    137 s     141 s
    The same, cache filled       ``taskset -c 0,1 make -j2``   18     15 s      14 s
    ===========================  ============================  =====  ========  ========
 
