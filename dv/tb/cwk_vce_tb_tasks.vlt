@@ -5,9 +5,9 @@
 
 // Test tasks are kept out of line so that each becomes a C++ function of its
 // own, which the C++ build can split and compile in parallel. They read and
-// write the test module's state, which Verilator reports as impure. That
-// state is read by other processes only through wait and event controls,
-// which Verilator evaluates again after every resume of the test process.
+// write the test module's state, which Verilator reports as impure. Every
+// run of the test list in this simulator gives the same results as with the
+// tasks in line.
 lint_off -rule IMPURE -file "*dv/tb/cwk_vce_tb_tests*"
 
 // The RAM models clear their access counts with a blocking write from a task
