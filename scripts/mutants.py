@@ -34,8 +34,8 @@ ROW_TESTS = os.path.join(ROOT, "dv", "mutants", "row_tests.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new"]
 # A row's limit is a wide margin over the unmutated run of its command, so
-# that a loaded machine does not end a row. A hung mutant is ended by its
-# testbench's cycle watchdog long before this.
+# that a loaded machine does not end a row. A mutant that hangs the design is
+# caught long before this by the testbench's cycle watchdog or run length.
 LIMIT_FACTOR = 4
 LIMIT_FLOOR = 600
 REFERENCE_TIMEOUT = 3600
@@ -322,9 +322,11 @@ def run(args):
                 for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict = job.result()
+            # A proof or a waiver answers for a survivor only, never for a
+            # time-out, a build error or a run without a verdict.
             if verdict == "SURVIVED" and row["id"] in proved:
                 verdict = "equivalent (proved)"
-            elif verdict != "killed" and row["id"] in waived:
+            elif verdict == "SURVIVED" and row["id"] in waived:
                 verdict += " (waived: " + waived[row["id"]] + ")"
             elif verdict != "killed":
                 failed += 1
