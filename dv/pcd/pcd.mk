@@ -127,6 +127,16 @@ $(PCD_MODEL_BUILD)/model_selftest: $(PCD_MODEL_CORE) $(PCD_MODEL_DIR)/model_self
 pcd-model-test: $(PCD_MODEL_BUILD)/model_selftest
 	$(PCD_MODEL_BUILD)/model_selftest
 
+# Accuracy of the bit-accurate model on 2,048 tones, the model alone
+$(PCD_MODEL_BUILD)/model_accuracy: $(PCD_MODEL_CORE) $(PCD_CHAN_C) $(PCD_MODEL_DIR)/model_accuracy.c \
+                                   $(wildcard $(PCD_MODEL_DIR)/*.h)
+	@mkdir -p $(@D)
+	$(CC) $(PCD_MODEL_CFLAGS) -o $@ $(PCD_MODEL_CORE) $(PCD_CHAN_C) $(PCD_MODEL_DIR)/model_accuracy.c -lm
+
+.PHONY: pcd-model-accuracy
+pcd-model-accuracy: $(PCD_MODEL_BUILD)/model_accuracy
+	$(PCD_MODEL_BUILD)/model_accuracy
+
 # ============================================================================
 # Testbench builds
 # ============================================================================
@@ -181,6 +191,11 @@ $(PCD_BUILD_DIR)/unit.pcd_model.log: FORCE_PCD
 	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/pcd.mk pcd-model-test > $@.tmp 2>&1 || rc=$$?; \
 	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_model (exit $$rc)"
 
+$(PCD_BUILD_DIR)/unit.pcd_model_accuracy.log: FORCE_PCD
+	@mkdir -p $(@D)
+	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/pcd.mk pcd-model-accuracy > $@.tmp 2>&1 || rc=$$?; \
+	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_model_accuracy (exit $$rc)"
+
 # The feedback unit's own testbench, in both simulators
 $(PCD_BUILD_DIR)/unit.pcd_feedback.log: FORCE_PCD
 	@mkdir -p $(@D)
@@ -224,6 +239,7 @@ pcd-clean:
 # Entries of the test summary as id:log. Included by the top-level Makefile,
 # the precoder's parts join the lists that its per-landing targets run.
 PCD_TEST_ENTRIES := unit.pcd_model:$(PCD_BUILD_DIR)/unit.pcd_model.log \
+                    unit.pcd_model_accuracy:$(PCD_BUILD_DIR)/unit.pcd_model_accuracy.log \
                     unit.pcd_feedback:$(PCD_BUILD_DIR)/unit.pcd_feedback.log \
                     $(foreach id,$(PCD_TEST_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
 pcd_entry_logs    = $(foreach entry,$(1),$(lastword $(subst :, ,$(entry))))

@@ -7,7 +7,8 @@
 
 #include <stdio.h>
 
-#define TEST_MAX_BEATS 128
+#define TEST_MAX_BEATS  128
+#define CHAN_BAND_TONES 2048
 
 static int failures;
 
@@ -147,6 +148,7 @@ static void run_channel(int lines, int tones, int symbols, unsigned seed) {
   int loading_good[16];
   double pairs;
   double excess_mean;
+  double excess_p95;
   double excess_worst;
   int scale_count[2][8];
   int beats = 0;
@@ -184,11 +186,14 @@ static void run_channel(int lines, int tones, int symbols, unsigned seed) {
   printf("  FEXT from %.2f to %.2f dB of the direct gain\n", level_lo, level_hi);
   check(lines < 2 || (level_lo >= -45.0 - 1e-9 && level_hi <= -25.0 + 1e-9),
         "FEXT within -45 to -25 dB");
-  if (steps > 0) {
+  if (steps > 0 && tones == CHAN_BAND_TONES) {
     printf("  coupling change between neighbouring tones: mean %.4f, worst %.4f\n",
            step_sum / (double)steps, step_worst);
     check(step_sum / (double)steps < 0.1,
           "couplings correlated across neighbouring tones");
+  } else if (steps > 0) {
+    printf("  tones spread over the band, %d apart: smoothness is checked on the full band\n",
+           CHAN_BAND_TONES / tones);
   }
 
   /* scales and packets */
@@ -265,10 +270,10 @@ static void run_channel(int lines, int tones, int symbols, unsigned seed) {
            snr_sum[s] / loading_pairs[s], 100.0 * loading_good[s] / loading_pairs[s]);
   }
 
-  pcd_chan_result(c, &pairs, &excess_mean, &excess_worst);
+  pcd_chan_result(c, &pairs, &excess_mean, &excess_p95, &excess_worst);
   printf("  pairs at 45 dB: %.2f %%, excess over the double-precision precoder: mean %.3f dB, "
-         "worst %.3f dB\n",
-         100.0 * pairs, excess_mean, excess_worst);
+         "95th percentile %.3f dB, worst %.3f dB\n",
+         100.0 * pairs, excess_mean, excess_p95, excess_worst);
   check(pairs >= 0.95, "at least 45 dB on 95 % of (line, tone) pairs");
   check(excess_mean <= 1.0, "mean excess within 1 dB of the double-precision precoder");
   pcd_chan_free(c);

@@ -185,10 +185,11 @@ static void draw_paths(pcd_chan *c, direct_t *direct, coupling_t *coupling, doub
   }
 }
 
+/* The tones of a channel are spread evenly over the band, so tone t sits at
+   the fraction t / tones of it whatever the tone count. */
 static void make_tone_channel(pcd_chan *c, int tone, const direct_t *direct,
                               const coupling_t *coupling, double lo_db, double hi_db) {
   double f = (double)tone / (double)(c->tones > 1 ? c->tones : 1);
-  double band = (double)c->tones / 2048.0;
   int i;
   int j;
   for (i = 0; i < CHAN_LINES; i++) {
@@ -198,7 +199,7 @@ static void make_tone_channel(pcd_chan *c, int tone, const direct_t *direct,
   }
   for (i = 0; i < c->lines; i++) {
     cplx hii = cx_polar(direct[i].gain * (1.0 + direct[i].gain_slope * f),
-                        direct[i].phase - 2.0 * CHAN_PI * direct[i].delay * f * band);
+                        direct[i].phase - 2.0 * CHAN_PI * direct[i].delay * f);
     c->h[mat_at(tone, i, i)] = hii;
     for (j = 0; j < c->lines; j++) {
       const coupling_t *p = &coupling[i * CHAN_LINES + j];
@@ -210,7 +211,7 @@ static void make_tone_channel(pcd_chan *c, int tone, const direct_t *direct,
       if (level < lo_db) level = lo_db;
       c->h[mat_at(tone, i, j)] =
           cx_mul(hii, cx_polar(pow(10.0, level / 20.0),
-                               p->phase - 2.0 * CHAN_PI * p->delay * f * band));
+                               p->phase - 2.0 * CHAN_PI * p->delay * f));
     }
   }
 }
@@ -578,29 +579,47 @@ void pcd_chan_receive(pcd_chan *c, int tone, const short x_re[16], const short x
 /* ============================================================================
  * Figures
  * ============================================================================ */
+static int compare_double(const void *a, const void *b) {
+  double x = *(const double *)a;
+  double y = *(const double *)b;
+  return (x > y) - (x < y);
+}
+
+/* The 95th percentile is the nearest-rank value, the smallest excess that at
+   least 95 % of the pairs do not exceed. */
 void pcd_chan_result(const pcd_chan *c, double *pairs_at_45db, double *excess_db_mean,
-                     double *excess_db_worst) {
+                     double *excess_db_p95, double *excess_db_worst) {
+  double *excess = (double *)malloc((size_t)c->tones * CHAN_LINES * sizeof(double));
   int pairs = 0;
   int good = 0;
   double excess_sum = 0.0;
-  double excess_worst = -1e9;
   int t;
   int i;
 
+  *pairs_at_45db = 0.0;
+  *excess_db_mean = 0.0;
+  *excess_db_p95 = 0.0;
+  *excess_db_worst = 0.0;
+  if (excess == NULL) return;
   for (t = 0; t < c->tones; t++) {
     if (c->symbols[t] == 0) continue;
     for (i = 0; i < c->lines; i++) {
       size_t at = vec_at(t, i);
       double floor_power = c->signal[at] * 1e-30;
-      double excess = 10.0 * log10((c->residual[at] + floor_power) /
+      excess[pairs] = 10.0 * log10((c->residual[at] + floor_power) /
                                    (c->residual_ref[at] + floor_power));
-      pairs++;
       if (c->residual[at] * pow(10.0, CHAN_TARGET_DB / 10.0) <= c->signal[at]) good++;
-      excess_sum += excess;
-      if (excess > excess_worst) excess_worst = excess;
+      excess_sum += excess[pairs];
+      pairs++;
     }
   }
-  *pairs_at_45db = pairs ? (double)good / (double)pairs : 0.0;
-  *excess_db_mean = pairs ? excess_sum / (double)pairs : 0.0;
-  *excess_db_worst = pairs ? excess_worst : 0.0;
+  if (pairs > 0) {
+    int rank = (95 * pairs + 99) / 100;
+    qsort(excess, (size_t)pairs, sizeof(double), compare_double);
+    *pairs_at_45db = (double)good / (double)pairs;
+    *excess_db_mean = excess_sum / (double)pairs;
+    *excess_db_p95 = excess[rank - 1];
+    *excess_db_worst = excess[pairs - 1];
+  }
+  free(excess);
 }

@@ -11,8 +11,9 @@ extern "C" {
 
 typedef struct pcd_chan pcd_chan;
 
-/* channel of num_lines lines on tones tones, FEXT couplings drawn in
-   [fext_lo_db, fext_hi_db] dB, bit loadings 2..15 per (line, tone) */
+/* channel of num_lines lines on tones tones spread evenly over the band,
+   FEXT couplings drawn in [fext_lo_db, fext_hi_db] dB, bit loadings 2..15
+   per (line, tone) */
 pcd_chan *pcd_chan_new(int num_lines, int tones, unsigned seed, double fext_lo_db,
                        double fext_hi_db);
 void pcd_chan_free(pcd_chan *c);
@@ -33,10 +34,11 @@ void pcd_chan_points(pcd_chan *c, int tone, short u_re[16], short u_im[16],
 void pcd_chan_receive(pcd_chan *c, int tone, const short x_re[16], const short x_im[16]);
 
 /* after the symbols: fraction of (line, tone) pairs whose residual is at
-   least 45 dB below the direct signal, and the mean and worst excess of the
-   block's residual over the double-precision precoder's in dB */
+   least 45 dB below the direct signal, and the mean, 95th percentile and
+   worst excess over pairs of the block's residual over the double-precision
+   precoder's in dB */
 void pcd_chan_result(const pcd_chan *c, double *pairs_at_45db, double *excess_db_mean,
-                     double *excess_db_worst);
+                     double *excess_db_p95, double *excess_db_worst);
 
 #ifdef __cplusplus
 }

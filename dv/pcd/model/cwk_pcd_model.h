@@ -76,6 +76,6 @@ int  pcd_dpi_chan_packet(int tone, int tag, int beat, svBitVecVal *word);
 void pcd_dpi_chan_points(int tone, svBitVecVal *data, svBitVecVal *codes);
 void pcd_dpi_chan_receive(int tone, const svBitVecVal *data);
 void pcd_dpi_chan_result(double *pairs_at_45db, double *excess_db_mean,
-                         double *excess_db_worst);
+                         double *excess_db_p95, double *excess_db_worst);
 
 #endif

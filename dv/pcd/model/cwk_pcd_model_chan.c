@@ -91,7 +91,7 @@ void pcd_dpi_chan_receive(int tone, const svBitVecVal *data) {
 }
 
 void pcd_dpi_chan_result(double *pairs_at_45db, double *excess_db_mean,
-                         double *excess_db_worst) {
-  pcd_chan_result(pcd_channel, pairs_at_45db, excess_db_mean,
+                         double *excess_db_p95, double *excess_db_worst) {
+  pcd_chan_result(pcd_channel, pairs_at_45db, excess_db_mean, excess_db_p95,
                   excess_db_worst);
 }

@@ -106,6 +106,7 @@ package cwk_pcd_tb_model_pkg;
   import "DPI-C" function void pcd_dpi_chan_result(
     output real pairs_at_45db,
     output real excess_db_mean,
+    output real excess_db_p95,
     output real excess_db_worst
   );
 

@@ -168,6 +168,7 @@ task automatic test_accuracy();
   bit [DATA_W-1:0] word;
   real             pairs;
   real             excess_mean;
+  real             excess_p95;
   real             excess_worst;
 
   tones = min_int(64, MAX_TONES);
@@ -218,9 +219,10 @@ task automatic test_accuracy();
   end
   tb.u_scoreboard.capture_enable = 1'b0;
 
-  pcd_dpi_chan_result(pairs, excess_mean, excess_worst);
+  pcd_dpi_chan_result(pairs, excess_mean, excess_p95, excess_worst);
   result("accuracy_pairs_at_45db_percent", $sformatf("%.2f", 100.0 * pairs));
   result("accuracy_excess_db_mean", $sformatf("%.3f", excess_mean));
+  result("accuracy_excess_db_p95", $sformatf("%.3f", excess_p95));
   result("accuracy_excess_db_worst", $sformatf("%.3f", excess_worst));
   result("accuracy_tones_received", $sformatf("%0d", tb.u_scoreboard.captured_tones));
   if (tb.u_scoreboard.captured_tones != longint'(SYMBOLS * tones)) begin
@@ -234,6 +236,10 @@ task automatic test_accuracy();
   if (excess_mean > ACCURACY_EXCESS_DB) begin
     fail($sformatf("residual %.3f dB above the double-precision precoder, limit %.1f dB",
                    excess_mean, ACCURACY_EXCESS_DB));
+  end
+  if (excess_p95 > ACCURACY_EXCESS_DB) begin
+    fail($sformatf("95th percentile of the excess %.3f dB, limit %.1f dB", excess_p95,
+                   ACCURACY_EXCESS_DB));
   end
   pcd_dpi_chan_free();
   check_counters();
