@@ -87,6 +87,12 @@ module cwk_pcd_tb_chk
   bit                         fb_write_ok = 1'b1;
   bit                         ff_write_ok = 1'b1;
   bit                         egress_owed = 1'b1;
+  bit                         bypass_ok = 1'b1;
+  bit                         whole_ok = 1'b1;
+
+  // last output beat, for the whole-tone check
+  bit                         prev_valid = 1'b0;
+  tuser_out_t                 prev_user;
 
   // ==========================================================================
   // Helpers
@@ -143,6 +149,29 @@ module cwk_pcd_tb_chk
     end
   endfunction
 
+  // Precoded beats form whole tones, group 0 to G-1 of one tone of one
+  // symbol with one tag, so a tone cut short by an abort leaves bypassed.
+  function automatic bit whole_tone(input tuser_out_t user, input logic last);
+    bit ok;
+    bit prev_open;
+    ok = 1'b1;
+    prev_open = prev_valid && !prev_user.bypass && int'(prev_user.base.group) < NUM_BEATS - 1;
+    if (!user.bypass) begin
+      if (int'(user.base.group) >= NUM_BEATS) ok = 1'b0;
+      if (int'(user.base.group) < NUM_BEATS - 1 && last) ok = 1'b0;
+      if (user.base.group != '0) begin
+        ok &= prev_open && int'(prev_user.base.group) + 1 == int'(user.base.group)
+            && prev_user.base.tone == user.base.tone && prev_user.base.symbol == user.base.symbol
+            && prev_user.base.sync == user.base.sync
+            && prev_user.base.line_valid == user.base.line_valid && prev_user.tag == user.tag;
+      end
+    end
+    if (prev_open && (user.bypass || int'(user.base.group) != int'(prev_user.base.group) + 1)) begin
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
@@ -166,6 +195,9 @@ module cwk_pcd_tb_chk
       fb_write_ok    = 1'b1;
       ff_write_ok    = 1'b1;
       egress_owed    = 1'b1;
+      bypass_ok      = 1'b1;
+      whole_ok       = 1'b1;
+      prev_valid     = 1'b0;
     end else begin
       cycle = cycle + 1;
 
@@ -174,6 +206,8 @@ module cwk_pcd_tb_chk
       tag_ok         = 1'b1;
       ineffective_ok = 1'b1;
       egress_owed    = 1'b1;
+      bypass_ok      = 1'b1;
+      whole_ok       = 1'b1;
       if (m_axis_tvalid && m_axis_tready) begin
         if (records.size() == 0) begin
           egress_owed = 1'b0;
@@ -184,7 +218,8 @@ module cwk_pcd_tb_chk
           user     = m_axis_tuser;
           order_ok = user.base == head.user && m_axis_tlast == head.last;
           if (user.bypass) begin
-            tag_ok = user.tag == '0;
+            tag_ok    = user.tag == '0;
+            bypass_ok = m_axis_tdata == head.data;
           end else begin
             tag_ok = !head.tag_known || user.tag == head.tag;
             for (int k = 0; k < NUM_LANES; k++) begin
@@ -194,6 +229,9 @@ module cwk_pcd_tb_chk
               end
             end
           end
+          whole_ok = whole_tone(user, m_axis_tlast);
+          prev_valid = 1'b1;
+          prev_user  = user;
         end
       end
 
@@ -295,6 +333,16 @@ module cwk_pcd_tb_chk
   a_set_tag :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready |-> tag_ok)
   else $error("%m: egress tag is not the tag its tone's set held at its first beat");
+
+  // a bypassed beat leaves with its input data, and precoded beats form whole
+  // tones
+  a_bypass_data :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready |-> bypass_ok)
+  else $error("%m: bypassed egress beat differs from its input beat");
+
+  a_tone_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready |-> whole_ok)
+  else $error("%m: precoded egress beats do not form one whole tone");
 
   // a non-effective line receives nothing
   a_ineffective_line :
