@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : proofs of the precoder at 2 lines and 4 tones
+# formal.mk : proofs of the precoder at small sizes
 # ============================================================================
 # Runs from the repository root (make -f formal/pcd/formal.mk formal-pcd).
 # Every task of every .sby file here is a target of its own, and a task whose
