@@ -104,6 +104,11 @@ its own set and flight checks, also listed.
    =====================  ===================================================================
    No tone lost or        Every output beat carries the sideband and TLAST of the oldest
    duplicated             accepted input beat not yet out (a_egress_owed, a_egress_order)
+   Bypass of aborted      A bypassed beat carries its input data unchanged (a_bypass_data).
+   tones                  Precoded beats form whole tones, groups 0 to G-1 of one tone with
+                          one symbol index, sync flag, mask and tag and no TLAST before
+                          group G-1, so a tone cut short by an abort leaves bypassed
+                          (a_tone_whole)
    Set atomicity by tag   A precoded beat carries the tag that the tone's header word held
                           in the feedback RAM when its first beat was accepted, a bypassed
                           beat carries tag 0 (a_set_tag). The scoreboard compares every
@@ -246,12 +251,33 @@ its first beat is accepted to the cycle its last output beat is accepted. The
 run also reports the cycles per accepted input beat and, with beats at the
 limits, the latest acceptance of beats 1 to 3 after beat 0.
 
-The accuracy run takes 64 tones of a 16-line channel with couplings from -25
-to -45 dB and bit loadings of 2 to 15 from the channel library, loads their
-sets as packets, sends eight symbols of the library's points one symbol at a
-time, and hands every output to the library, which passes it through the
-channel and each receiver's FEQ and modulo. Every output is also checked
-bit-exactly against the model.
+The channel library models a band of 2,048 tones, over which the direct
+gains fall by up to 30 %, the couplings ripple by up to 3 dB around their
+drawn level and every path turns by 1 to 12 cycles of phase. A channel of N
+tones takes every (2,048 / N)th tone of that band, so it spans the whole band
+whatever N is. For each tone the library orders the lines at random, computes
+B and P in double precision, quantizes them with the finest scales that hold
+them and draws a bit loading of 2 to 15 for each line.
+
+The accuracy run takes a 16-line channel of 64 tones, every 32nd tone of the
+band, with couplings from -25 to -45 dB, loads their sets as packets, sends
+eight symbols of the library's points one symbol at a time, and hands every
+output to the library, which passes it through the channel and each
+receiver's FEQ and modulo. Every output is also checked bit-exactly against
+the model. The library precodes the same points in double precision with the
+same quantized coefficients, rounding only the output to 16 bits, and
+compares the residual of each (line, tone) pair, summed over the symbols,
+with the block's. The share of pairs at 45 dB is reported, and the excess
+over the double-precision precoder as its mean and its 95th percentile over
+pairs (the nearest-rank value). The limit of 1 dB is applied to both.
+
+The model's own accuracy run (``make -f dv/pcd/pcd.mk pcd-model-accuracy``,
+part of the test target as unit.pcd_model_accuracy) does the same on all
+2,048 tones of a 16-line channel without the simulator. It feeds the
+library's packets and points through the model's streams, as the scoreboard
+does, and hands the model's outputs to the library. Its figures are those of
+the bit-accurate model, which every simulated output matches, and not of a
+simulation of the block.
 
 5 Deliberate Test Bugs
 ======================
@@ -303,6 +329,10 @@ Test logs, builds and the model library are placed in ``build/pcd``.
                                                                         last line with the passed and failed
                                                                         counts
    ``make -f dv/pcd/pcd.mk pcd-test-one TEST=t CFG=b SIM=s SEED=n``     One run of the list
+   ``make -f dv/pcd/pcd.mk pcd-model-accuracy``                         The model's accuracy on 2,048 tones,
+                                                                        also part of pcd-test
+   ``make -f formal/pcd/formal.mk formal-pcd``                          Every formal task, two at a time
+   ``make -f formal/pcd/formal.mk formal-pcd-<file>.<task>``            One formal task (Section 8)
    ===================================================================  ======================================
 
 The Verilator builds compile with two jobs, one build at a time, and the tests
@@ -328,10 +358,12 @@ says otherwise. Each names the test id of the run that measured it.
    Latency, back to back                 289 cycles   320         latency.default (seeds 1 to 3)
    Latency, 17.5 cycles a beat           226 cycles   320         latency.default (seeds 1 to 3)
    Latency, beats at 17, 35 and 52       226 cycles   320         latency.default (seeds 1 to 3)
-   Pairs at 45 dB                        99.90 %      95 %        accuracy.t64, seed 1
-                                         100.00 %                 accuracy.t64, seed 2
-   Excess over double precision, mean    0.222 dB     1 dB        accuracy.t64, seed 1
-                                         0.216 dB                 accuracy.t64, seed 2
+   Pairs at 45 dB                        100.00 %     95 %        accuracy.t64, seed 1
+                                         99.71 %                  accuracy.t64, seed 2
+   Excess over double precision, mean    0.229 dB     1 dB        accuracy.t64, seed 1
+                                         0.257 dB                 accuracy.t64, seed 2
+   Excess over double precision, 95th    0.966 dB     1 dB        accuracy.t64, seed 1
+   percentile over pairs                 0.996 dB                 accuracy.t64, seed 2
    ====================================  ===========  ==========  ===================================
 
 The full-load figures cover the three symbols in which the refresh streams,
@@ -339,11 +371,30 @@ The full-load figures cover the three symbols in which the refresh streams,
 3 were 17, 35 and 52 cycles after beat 0. Back to back the source was held to
 one beat every 15.1 cycles on average by the block's admission.
 
-In the accuracy runs every one of the 512 tones reached the channel library,
-and every output sample matched the bit-accurate model. The worst single
-(line, tone) pair was 1.86 dB (seed 1) and 1.91 dB (seed 2) above the
-double-precision precoder with the same coefficients, against a mean of
-0.22 dB. The limit of 1 dB is applied to the mean.
+The accuracy rows were measured after that run, when the channel's tones were
+spread over the band, with ``make -f dv/pcd/pcd.mk pcd-test-one
+TEST=accuracy CFG=t64 SEED=1`` and ``SEED=2`` in Verilator and with
+SIM=simulator at seed 1, which gave the same figures as Verilator. In each
+run every one of the 512 tones reached the channel library, and every output
+sample matched the bit-accurate model. The worst single (line, tone) pair was
+1.76 dB (seed 1) and 2.26 dB (seed 2) above the double-precision precoder
+with the same coefficients. The limit of 1 dB is applied to the mean and to
+the 95th percentile.
+
+The model's run on the whole band is listed below. It is a run of the
+bit-accurate model alone, not a simulation of the block, measured by
+``make -f dv/pcd/pcd.mk pcd-model-accuracy`` in 8 seconds.
+
+.. table:: Accuracy of the bit-accurate model, 16 lines, 2,048 tones, 8 symbols, seed 1
+
+   =============================================  ==========  ==========
+   Figure                                         Measured    Limit
+   =============================================  ==========  ==========
+   Pairs at 45 dB                                 99.74 %     95 %
+   Excess over double precision, mean             0.227 dB    1 dB
+   Excess over double precision, 95th percentile  0.942 dB    1 dB
+   Excess over double precision, worst pair       2.568 dB
+   =============================================  ==========  ==========
 
 All 72 runs of the test list and the model's self-test passed (73 passed, 0
 failed), and ``pcd-lint`` reported no warning. The other figures of the run
@@ -381,7 +432,171 @@ CFG=default`` in Verilator and with SIM=simulator, and passed in both: 32,768
 beats of four symbols, every output bit-exact across three boundaries at which
 a line was enabled and another disabled.
 
-8 Not Run or Not Covered
+8 Formal Proofs
+===============
+
+8.1 Block-Level Contract
+------------------------
+
+The harness ``cwk_pcd_contract_fv`` drives the whole block through its ports
+with free data and coefficient streams, a free APB master that keeps the
+protocol and free RAM read data. It keeps the order and tag of each tone's
+header word as the RAM writes leave them, because the feedback sequences its
+rows by the order, and every other RAM bit is free. Beats are numbered in
+acceptance order on both streams, and one beat, chosen freely in reset, is
+kept with its sideband, data and tag, so each property on it holds for every
+beat. The properties are listed below. Each is also a concurrent assertion
+run in every top-level test, by the port checker of Section 2.3 or by the
+coefficient store's bound checker.
+
+.. table:: Contract properties
+
+   ====================  ===============================================  ==========================
+   Property              Check                                            Simulation
+   ====================  ===============================================  ==========================
+   No beat lost or       No output beat without an input beat owed.       a_egress_owed,
+   duplicated, order     Output beat n carries the sideband and TLAST     a_egress_order
+                         of input beat n
+   Bypass                A bypassed beat carries its input data and tag   a_bypass_data, a_set_tag
+                         0
+   Whole tones           Precoded beats form whole tones of one symbol    a_tone_whole
+                         and one tag, so an aborted tone's beats leave
+                         bypassed
+   Set tag               Group 0 of a precoded tone carries the tag its   a_set_tag
+                         header held when the tone started
+   Tone start            On a free slot, after the fill, never for a      a_start_slot_free,
+                         tone whose packet was pending, never with an     a_start_after_fill,
+                         abort                                            a_start_not_pending,
+                                                                          a_start_abort_apart
+   Flight                A flight ends or aborts once, for a slot in      a_end_known,
+                         flight                                           a_abort_known,
+                                                                          a_end_abort_apart
+   Set atomicity         No commit starts and no RAM word is written      a_commit_not_in_flight,
+                         for a tone in flight or starting                 a_write_not_in_flight_fb,
+                                                                          a_write_not_in_flight_ff
+   ====================  ===============================================  ==========================
+
+The proof takes a tone's tag when the ingress starts the tone
+(``ing_all_start_valid``). No word of the tone is written from then until its
+flight ends, so that is the tag of the tone's header read, which the
+specification fixes, also for a first beat held in the replay entry.
+
+The arithmetic is cut out: every multiplier, the feedback's sums and row
+values, the feedforward's reads of v and its lane sums are free values. The
+end of the identity fill is free too, with the RAM holding identity sets from
+before reset, so the first tone can enter a few cycles after reset. Every
+trace of the whole fill is among those covered, and each cut only widens the
+behaviour covered.
+
+The contract runs at 8 lines and 4 tones, where a tone is two beats and can
+be aborted after its first, and at 2 lines and 4 tones. The tasks differ in
+the properties they check, because the cost of a bmc step grows at different
+rates with them. The properties at the output port make the solver follow
+every beat through the ingress, the feedback, the feedforward and the egress
+order FIFO, and with them the time of each step about doubles from step to
+step, most steeply with order and bypass data. The tone start, flight and
+atomicity properties stay cheap.
+
+.. table:: Contract tasks
+
+   ============  =====  ====================================  ===================================
+   Task          Lines  Properties                            Streams
+   ============  =====  ====================================  ===================================
+   l8_order_bmc  8      All of the table                      Packet and APB streams idle
+   l8_bmc        8      All but order and bypass data         Free
+   l2_bmc        2      Tone start, flight, set atomicity     Free
+   ============  =====  ====================================  ===================================
+
+In l8_order_bmc the packet and APB streams are idle. A packet is 25 beats at
+8 lines, so none could commit within its depth, and the registers keep their
+reset values.
+
+All three are bounded proofs: each checks every trace from reset up to its
+depth and nothing beyond. The depths are those that end within a few minutes
+on one core (Section 8.3). Property directed reachability was tried on the
+2-line block with no loss and the bypass tag added to the properties of
+l2_bmc, and stopped undecided at its limit of 10 minutes. No strengthening
+invariants were written for k-induction.
+
+The cover tasks show what the bounds reach. At 8 lines an abort inside a tone
+is reached in step 7 and a symbol start held in the replay entry in step 7.
+The aborted tone's beats do not reach the output within the depth: a cover of
+its first beat on the output was not reached up to step 18 in a trial run,
+and a deliberate fault that let an aborted tone's beats leave precoded (below)
+was not caught up to step 20. Within the bounds the abort is therefore checked
+from the ingress's side, by the tone start, flight and no-loss properties,
+and by order and bypass data for the beats of malformed symbols, and the exit
+of an aborted tone's beats is checked in simulation only (a_tone_whole and
+a_bypass_data in every top-level test, frame_in_flight and malformed at 16
+and 8 lines). No precoded tone leaves within the 8-line depths either. At 2
+lines the cover task reaches a commit waiting for a tone in flight in step 9,
+a symbol start held in the replay entry in step 7 and the first precoded tone
+on the output in step 36, so l2_bmc checks atomicity against commits that meet
+tones in flight.
+
+Two deliberate faults were planted, once, in a copy of the egress outside the
+repository, to show what the 8-line tasks catch. They are test bugs, not
+faults of the design.
+
+.. table:: Deliberate faults in a copy of the egress
+
+   ===  ===================================================  ============================================
+   No.  Fault                                                Result
+   ===  ===================================================  ============================================
+   1    Bypassed beats leave with their group number         Caught by the bypass data property of
+        XORed into data bits 1:0                             l8_order_bmc at step 8 (depth 12)
+   2    A record of an aborted tone returns its beats        Not caught by l8_order_bmc at depth 12 nor
+        precoded                                             by l8_bmc up to step 20
+   ===  ===================================================  ============================================
+
+8.2 Coefficient Store
+---------------------
+
+The harness ``cwk_pcd_coef_store_fv`` drives the coefficient store alone at 2
+lines and 4 tones, in an environment that keeps the ingress and feedforward
+contracts. Set atomicity and no loss are proved by property directed
+reachability, so they hold at every depth. The data of committed words is
+checked by the bmc task, on every trace of 32 cycles from reset, which holds
+two packets staged in turn and both their commits after the 12-cycle fill.
+It follows one bit of one packet beat, both chosen freely in reset, from the
+stream to the RAM write port. An unbounded proof needs an invariant that ties
+the harness's copy of that bit to the staging RAM word holding it, for either
+buffer and at every age of the packet. Property directed reachability did not
+find one: it was stopped undecided after 7.5 minutes at frame 20. The
+staging RAM's words and buffer order are internal to the store and not named
+by the design description, so the invariant was not written by hand.
+
+8.3 Tasks and Times
+-------------------
+
+The tasks are listed below. Each ran alone on one core (``taskset -c 0``)
+of the 8-core machine, one after the other, through ``make -f
+formal/pcd/formal.mk formal-pcd-<file>.<task>``, while other work kept the
+load average between 15 and 23. A task that fails, errors or ends undecided
+fails its target, and each has a limit of 900 seconds.
+
+.. table:: Formal tasks
+
+   =============================  ===========  =====  ===========  ========  ============
+   Task                           Engine       Depth  Holds        Time (s)  Load average
+   =============================  ===========  =====  ===========  ========  ============
+   contract l8_order_bmc          abc bmc3     15     15 cycles    156       23 to 21
+   contract l8_bmc                abc bmc3     20     20 cycles    67        21 to 19
+   contract l8_cover              yices        20     20 cycles    22        19 to 17
+   contract l2_bmc                abc bmc3     36     36 cycles    152       21 to 23
+   contract l2_cover              yices        40     40 cycles    66        17 to 15
+   coef_store atomicity_prove     abc pdr      none   every cycle  22        21 to 20
+   coef_store no_loss_prove       abc pdr      none   every cycle  7         20
+   coef_store bmc                 abc bmc3     32     32 cycles    458       20 to 22
+   coef_store cover               yices        32     32 cycles    9         22 to 21
+   =============================  ===========  =====  ===========  ========  ============
+
+The nine tasks take 959 seconds on one core. The contract tasks ran on the
+present design. The coefficient store tasks ran on the design before the
+latest pipelining of the lane multipliers and the ingress, which left every
+file they read unchanged.
+
+9 Not Run or Not Covered
 ========================
 
 The items below were not run, or are covered only in part, at the time of
@@ -389,7 +604,10 @@ this document.
 
 - Line and branch coverage of the precoder's RTL is not measured, and the
   precoder has no cover points and no planted-fault (mutant) rows yet.
-- The formal proofs of the precoder are not part of the runs listed here.
+- The contract proofs are bounded (Section 8.1). Within the 8-line depths no
+  aborted tone's beat and no precoded tone reaches the output, so the bypass
+  of an aborted tone's beats and the set tag are checked in simulation only.
+  The data of committed words is proved to depth 32 at 2 lines only.
 - Three cases of the table of requests that meet (Section 11 of the
   specification) have no directed test: an event raised in the cycle its
   status bit is cleared, a counter increment in the cycle of COUNTER_CLEAR,
@@ -404,7 +622,10 @@ this document.
   it.
 - FF_BUSY_COUNT, FB_BUSY_COUNT and CYCLE_COUNT are measured, not predicted by
   the model, because the specification does not fix them cycle by cycle.
-- The accuracy run covers 64 tones and eight symbols at two seeds, not 2,048
-  tones. The full-load run uses one seed.
+- The simulated accuracy run covers 64 tones spread over the band, eight
+  symbols and two seeds. The 2,048-tone figure is the model's alone. Each
+  pair's residual is summed over eight symbols only, so the per-pair excess
+  is noisy, and the 95th percentile of seed 2 lies 0.004 dB under the limit.
+  The full-load run uses one seed.
 - The deliberate test bugs of Section 5 were run once by hand and are not part
   of the test target.
