@@ -519,20 +519,18 @@ l2_bmc, and stopped undecided at its limit of 10 minutes. No strengthening
 invariants were written for k-induction.
 
 The cover tasks show what the bounds reach. At 8 lines an abort inside a tone
-is reached in step 7 and a symbol start held in the replay entry in step 7.
-The aborted tone's beats do not reach the output within the depth: a cover of
-its first beat on the output was not reached up to step 18 in a trial run,
-and a deliberate fault that let an aborted tone's beats leave precoded (below)
-was not caught up to step 20. Within the bounds the abort is therefore checked
-from the ingress's side, by the tone start, flight and no-loss properties,
-and by order and bypass data for the beats of malformed symbols, and the exit
-of an aborted tone's beats is checked in simulation only (a_tone_whole and
-a_bypass_data in every top-level test, frame_in_flight and malformed at 16
-and 8 lines). No precoded tone leaves within the 8-line depths either. At 2
-lines the cover task reaches a commit waiting for a tone in flight in step 9,
-a symbol start held in the replay entry in step 7 and the first precoded tone
-on the output in step 36, so l2_bmc checks atomicity against commits that meet
-tones in flight.
+is reached in step 7 and a symbol start held in the replay entry in step 7,
+counting the reset cycle as step 0. An aborted tone's first beat can reach
+the output by step 22 and the beat after it in step 23: a deliberate fault
+that lets an aborted tone's beats leave precoded (below) fails l8_bmc at step
+23 and passes every step before. So l8_bmc, of depth 24, checks the bypass
+of an aborted tone's beats. l8_order_bmc, of depth 15, checks order and
+bypass data only on beats that leave before any aborted tone's beats can,
+such as those of a symbol malformed from its first beat. No precoded tone
+leaves within the 8-line depths. At 2 lines the cover task reaches a commit
+waiting for a tone in flight in step 9, a symbol start held in the replay
+entry in step 7 and the first precoded tone on the output in step 36, so
+l2_bmc checks atomicity against commits that meet tones in flight.
 
 Two deliberate faults were planted, once, in a copy of the egress outside the
 repository, to show what the 8-line tasks catch. They are test bugs, not
@@ -545,9 +543,13 @@ faults of the design.
    ===  ===================================================  ============================================
    1    Bypassed beats leave with their group number         Caught by the bypass data property of
         XORed into data bits 1:0                             l8_order_bmc at step 8 (depth 12)
-   2    A record of an aborted tone returns its beats        Not caught by l8_order_bmc at depth 12 nor
-        precoded                                             by l8_bmc up to step 20
+   2    A record of an aborted tone returns its beats        Caught by the whole-tone property of l8_bmc
+        precoded                                             at step 23, not by l8_order_bmc at depth 12
    ===  ===================================================  ============================================
+
+Fault 2 was also built into a copy of the whole repository and run with
+frame_in_flight at 16 lines and 64 tones in Verilator, where a_tone_whole,
+a_set_tag and the scoreboard reported the aborted tones' beats.
 
 8.2 Coefficient Store
 ---------------------
@@ -572,8 +574,9 @@ by the design description, so the invariant was not written by hand.
 The tasks are listed below. Each ran alone on one core (``taskset -c 0``)
 of the 8-core machine, one after the other, through ``make -f
 formal/pcd/formal.mk formal-pcd-<file>.<task>``, while other work kept the
-load average between 15 and 23. A task that fails, errors or ends undecided
-fails its target, and each has a limit of 900 seconds.
+load average between 7 and 23. A task that fails, errors or ends undecided
+fails its target. The contract tasks have a limit of 1,200 seconds and the
+coefficient store's of 900.
 
 .. table:: Formal tasks
 
@@ -581,7 +584,7 @@ fails its target, and each has a limit of 900 seconds.
    Task                           Engine       Depth  Holds        Time (s)  Load average
    =============================  ===========  =====  ===========  ========  ============
    contract l8_order_bmc          abc bmc3     15     15 cycles    156       23 to 21
-   contract l8_bmc                abc bmc3     20     20 cycles    67        21 to 19
+   contract l8_bmc                abc bmc3     24     24 cycles    175       7 to 8
    contract l8_cover              yices        20     20 cycles    22        19 to 17
    contract l2_bmc                abc bmc3     36     36 cycles    152       21 to 23
    contract l2_cover              yices        40     40 cycles    66        17 to 15
@@ -591,7 +594,7 @@ fails its target, and each has a limit of 900 seconds.
    coef_store cover               yices        32     32 cycles    9         22 to 21
    =============================  ===========  =====  ===========  ========  ============
 
-The nine tasks take 959 seconds on one core. The contract tasks ran on the
+The nine tasks take 1,067 seconds on one core. The contract tasks ran on the
 present design. The coefficient store tasks ran on the design before the
 latest pipelining of the lane multipliers and the ingress, which left every
 file they read unchanged.
@@ -604,9 +607,10 @@ this document.
 
 - Line and branch coverage of the precoder's RTL is not measured, and the
   precoder has no cover points and no planted-fault (mutant) rows yet.
-- The contract proofs are bounded (Section 8.1). Within the 8-line depths no
-  aborted tone's beat and no precoded tone reaches the output, so the bypass
-  of an aborted tone's beats and the set tag are checked in simulation only.
+- The contract proofs are bounded (Section 8.1). Order and bypass data are
+  proved at 8 lines only to depth 15, before any aborted tone's beat leaves,
+  and no precoded tone leaves within the 8-line depths, so the set tag of
+  precoded beats is checked in simulation only.
   The data of committed words is proved to depth 32 at 2 lines only.
 - Three cases of the table of requests that meet (Section 11 of the
   specification) have no directed test: an event raised in the cycle its

@@ -22,12 +22,12 @@ l2_cover cover l2
 [options]
 bmc: mode bmc
 l8_order_bmc: depth 15
-l8_bmc: depth 20
+l8_bmc: depth 24
 l2_bmc: depth 36
 cover: mode cover
 l8_cover: depth 20
 l2_cover: depth 40
-timeout 900
+timeout 1200
 
 [engines]
 bmc: abc bmc3
