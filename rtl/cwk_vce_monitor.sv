@@ -261,6 +261,7 @@ module cwk_vce_monitor
       logic [  STAT_W-1:0] mean_v0;
       logic [  STAT_W-1:0] mean_v1;
       logic [  STAT_W-1:0] estimate_q;
+      logic [  STAT_W-1:0] estimate_out;
       logic                seen_q;
       logic [ BLEND_W-1:0] blend;
       logic [  STAT_W-1:0] estimate_next;
@@ -280,15 +281,24 @@ module cwk_vce_monitor
       assign blend = BLEND_W'(mean_v1) + {1'b0, estimate_q, AVG_LOG2'(0)} - BLEND_W'(estimate_q);
       assign estimate_next = seen_q ? STAT_W'(blend >> AVG_LOG2) : mean_v1;
 
+      // The estimate register has no reset, because the slower clock-to-output
+      // of a resettable flop cost the blend loop its margin. Until the first
+      // update it is never read and its outputs are held at zero.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          estimate_q <= '0;
-          seen_q     <= 1'b0;
+          seen_q <= 1'b0;
         end else if (valid_v1 && update_v1[line]) begin
-          estimate_q <= estimate_next;
-          seen_q     <= 1'b1;
+          seen_q <= 1'b1;
         end
       end
+
+      always_ff @(posedge clk) begin
+        if (valid_v1 && update_v1[line]) begin
+          estimate_q <= estimate_next;
+        end
+      end
+
+      assign estimate_out = seen_q ? estimate_q : '0;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -298,8 +308,8 @@ module cwk_vce_monitor
         end
       end
 
-      assign power_est[line]                 = estimate_q;
-      assign mon_reg_stats[line].power_est   = estimate_q;
+      assign power_est[line]                 = estimate_out;
+      assign mon_reg_stats[line].power_est   = estimate_out;
       assign mon_reg_stats[line].energy_last = energy_last_q;
     end else begin : g_unused
       assign power_est[line]                 = '0;
