@@ -85,6 +85,8 @@ module cwk_vce
   logic [           3:0] ing_all_sym_sync_log2;
   logic                  ing_reg_symbol;
   logic                  ing_reg_malformed;
+  logic                  ing_ef_pass_seen;
+  logic [EPOCH_W-1:0]    ing_lc_sym_epoch;
 
   // feq
   logic                  feq_canc_valid;
@@ -222,10 +224,12 @@ module cwk_vce
     .ing_egr_entry            (ing_egr_entry),
     .ing_lc_sym_start         (ing_lc_sym_start),
     .ing_lc_sym_valid         (ing_lc_sym_valid),
+    .ing_lc_sym_epoch         (ing_lc_sym_epoch),
     .ing_all_sym_tone_count   (ing_all_sym_tone_count),
     .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
     .ing_reg_symbol           (ing_reg_symbol),
-    .ing_reg_malformed        (ing_reg_malformed)
+    .ing_reg_malformed        (ing_reg_malformed),
+    .ing_ef_pass_seen         (ing_ef_pass_seen)
   );
 
   cwk_vce_feq u_feq (
@@ -356,6 +360,7 @@ module cwk_vce
     .lc_ef_joining       (lc_all_joining),
     .lc_ef_batch         (lc_all_batch),
     .upd_ef_pass_active  (upd_all_pass_active),
+    .ing_ef_pass_seen    (ing_ef_pass_seen),
     .canc_ef_res_valid   (canc_all_res_valid),
     .canc_ef_res         (canc_all_res),
     .ef_store_wr_en      (ef_store_wr_en),
@@ -444,6 +449,8 @@ module cwk_vce
     // the boundary beat's order entry is pushed in the boundary cycle
     .ing_lc_sym_index      (ing_egr_entry.user.symbol),
     .ing_lc_sym_sync_log2  (ing_all_sym_sync_log2),
+    .ing_lc_sym_epoch      (ing_lc_sym_epoch),
+    .store_lc_epoch        (store_ing_epoch),
     .mon_lc_counts_final   (mon_lc_counts_final),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_store_pass_done),

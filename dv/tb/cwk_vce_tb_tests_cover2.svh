@@ -37,6 +37,7 @@ bit cover2_logging = 1'b0;
 bit cover2_logger_started = 1'b0;
 
 task automatic cover2_log_start();
+  /*verilator no_inline_task*/
   cover2_accesses.delete();
   cover2_egress.delete();
   cover2_logging = 1'b1;
@@ -82,6 +83,7 @@ endfunction
 // Waits for an access to one word, from the falling edge after the call
 task automatic cover2_wait_access(input bit write, input int unsigned address,
                                   output longint unsigned cycle, output bit seen);
+  /*verilator no_inline_task*/
   seen  = 1'b0;
   cycle = 0;
   for (int n = 0; n < COVER2_PORT_LIMIT && !seen; n++) begin
@@ -95,6 +97,7 @@ endtask
 
 // Waits for an ingress (egress) beat with TLAST to be accepted
 task automatic cover2_wait_last(input bit egress, output longint unsigned cycle);
+  /*verilator no_inline_task*/
   bit seen;
   seen = 1'b0;
   for (int n = 0; n < COVER2_PORT_LIMIT && !seen; n++) begin
@@ -126,6 +129,7 @@ function automatic logic [DATA_W-1:0] cover2_new_word(input int unsigned address
 endfunction
 
 task automatic cover2_host_setup(input int unsigned address, input logic [DATA_W-1:0] word);
+  /*verilator no_inline_task*/
   reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, address));
   for (int part = 0; part < NUM_HOST_DATA_REGS; part++) begin
     reg_write(REG_HOST_WDATA0 + 12'(4 * part), word[32*part+:32]);
@@ -134,6 +138,7 @@ endtask
 
 // Lines in service with unity taps, and seeded for update passes
 task automatic cover2_pass_bring_up();
+  /*verilator no_inline_task*/
   case_bring_up(COVER2_MAGNITUDE / 8, ALL_LINES);
   for (int r = 0; r < NUM_STEP_EXP_REGS; r++) reg_write(REG_STEP_EXP0 + 12'(4 * r), CASE_STEP_EXP);
   repeat (SEEDING_SYNCS + 1) case_sync();
@@ -148,6 +153,7 @@ endtask
 // tone. The tone leaves with the old word and the next symbol uses the new
 // one, which the model checks.
 task automatic test_cover2_host_flight();
+  /*verilator no_inline_task*/
   int unsigned                  tones;
   int unsigned                  targets      [2][2];
   int unsigned                  tone;
@@ -173,7 +179,6 @@ task automatic test_cover2_host_flight();
   line_cmd(CMD_REJOIN, ALL_LINES);
   send_data_symbols(1, tones, ALL_LINES, DATA_SMALL);
   wait_traffic();
-  watch_epochs = 1'b0;
 
   foreach (targets[i]) begin
     tone       = targets[i][0];
@@ -225,7 +230,6 @@ task automatic test_cover2_host_flight();
     wait_traffic();
   end
   check_coef_image(tones);
-  watch_epochs = 1'b1;
 endtask
 
 // ============================================================================
@@ -236,6 +240,7 @@ endtask
 // The model writes a host word into every image it holds, so the checked
 // write already gives the specified outcome: the host word stays.
 task automatic test_cover2_host_uncommitted();
+  /*verilator no_inline_task*/
   int unsigned                  plans        [3][3];
   int unsigned                  tone;
   int unsigned                  trigger;
@@ -266,7 +271,6 @@ task automatic test_cover2_host_uncommitted();
     address = tone * COEF_STRIDE + plans[i][2];
     word    = cover2_new_word(address);
     cover2_host_setup(address, word);
-    watch_epochs = 1'b0;
     cover2_log_start();
 
     fork
@@ -280,7 +284,6 @@ task automatic test_cover2_host_uncommitted();
     join
     if (error) fail($sformatf("host write to tone %0d during the pass refused", tone));
     host_wait();
-    watch_epochs = 1'b1;
     wait_pass_done(PASS_BOUND);
     wait_traffic();
     cover2_logging = 1'b0;
@@ -323,6 +326,7 @@ endtask
 // the tone to leave flight. A later one is held and leaves with the new tag.
 // The model checks the data against the tag seen.
 task automatic test_cover2_commit_race();
+  /*verilator no_inline_task*/
   longint unsigned last_in;
   longint unsigned commit;
   longint unsigned commit_last;
@@ -345,7 +349,6 @@ task automatic test_cover2_commit_race();
   cover2_pass_bring_up();
 
   // commit delay on an idle block
-  watch_epochs = 1'b0;
   fork
     case_symbol(sync_symbol());
     begin
@@ -355,7 +358,6 @@ task automatic test_cover2_commit_race();
   join
   delay = commit - last_in;
   $display("commit of tone 0 starts %0d cycles after the sync symbol's last beat", delay);
-  watch_epochs = 1'b1;
   wait_pass_done(PASS_BOUND);
   wait_traffic();
 
@@ -364,7 +366,6 @@ task automatic test_cover2_commit_race();
   for (int phase = 0; phase < COVER2_RACE_PHASES; phase++) begin
     first_new = COVER2_RACE_LATE + 1;
     for (int offset = -COVER2_RACE_EARLY; offset <= COVER2_RACE_LATE; offset++) begin
-      watch_epochs = 1'b0;
       old_tag      = cwk_model_epoch();
       cover2_log_start();
       cover_plan(start);
@@ -382,7 +383,6 @@ task automatic test_cover2_commit_race();
         end
       join
       wait_traffic();
-      watch_epochs = 1'b1;
       wait_pass_done(PASS_BOUND);
       cover2_logging = 1'b0;
 
@@ -433,6 +433,7 @@ endtask
 // which then judges it against FROZEN. An accepted LEAVE of a line that has
 // become FROZEN changes nothing at the boundary, so the model is not told.
 task automatic test_cover2_collapse_cmd();
+  /*verilator no_inline_task*/
   int unsigned            tones;
   int unsigned            line;
   line_set_t              line_bit;
@@ -459,7 +460,6 @@ task automatic test_cover2_collapse_cmd();
   set_feq(1'b1);
   line_cmd(CMD_REJOIN, steady | line_bit);
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_LEAVE_DISORDER));
-  watch_epochs = 1'b0;
 
   last_taken    = -1000;
   first_refused = 1000;
@@ -526,12 +526,12 @@ task automatic test_cover2_collapse_cmd();
     $display("LEAVE is judged against FROZEN from %0d cycles before the irq rise", -first_refused);
   reg_write(REG_EVENT_ENABLE, 32'd0);
   check_irq();
-  watch_epochs = 1'b1;
 endtask
 
 // A symbol with the silent lines sending zero, started as cover_send_at does
 task automatic cover2_send_silent_at(input longint unsigned first_cycle, input line_set_t silent,
                                      input line_set_t steady);
+  /*verilator no_inline_task*/
   bit late;
   cover_until(first_cycle - 1, late);
   if (late) fail($sformatf("symbol cannot start in cycle %0d", first_cycle));
@@ -544,6 +544,7 @@ endtask
 
 // Brings a frozen line back: its fold boundary passes, then REJOIN
 task automatic cover2_restore_line(input int unsigned line, input line_set_t steady);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int          symbols;
 
@@ -567,6 +568,7 @@ endtask
 // Dispatch
 // ============================================================================
 task automatic dispatch_cover2(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "cover_host_flight":      test_cover2_host_flight();
