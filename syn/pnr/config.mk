@@ -39,12 +39,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # The monitor and the register unit have far more ports than their logic
 # needs for its own area (5,711 and 4,185 pins at full size), so they get a
 # lower utilization and pins are placed on every track to fit them on the
-# edge. The precoder's coefficient store is mostly register file tiles,
-# whose pin edges need room for the router.
+# edge. The precoder's coefficient store and the updater's commit unit are
+# mostly register file tiles, whose pin edges need room for the router. At 40
+# % the commit unit's two tiles left the router with shorts at their pins.
 PNR_UTILIZATION            = 40
 PNR_UTILIZATION_monitor    = 25
 PNR_UTILIZATION_regs       = 30
 PNR_UTILIZATION_coef_store = 30
+PNR_UTILIZATION_upd_commit = 15
 
 export CORE_UTILIZATION    = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
 export CORE_ASPECT_RATIO   = 1
@@ -64,16 +66,17 @@ export HOLD_SLACK_MARGIN   = 10
 # Macros
 # ----------------------------------------------------------------------------
 # In the canceller only the updater's commit buffer holds over 4,096 bits at
-# full size, and the updater is laid out at 2 lines and 4 tones, where the
-# buffer is built from flops. The precoder's coefficient store keeps its two
-# staging buffers in four register file tiles at full size. The coefficient,
-# tap and both precoder RAMs are ports. The tile has one Liberty view, which
+# full size. It is built from two register file tiles in the full-size commit
+# unit, and from flops in the updater laid out at 2 lines and 4 tones. The
+# precoder's coefficient store keeps its two staging buffers in four register
+# file tiles at full size. The coefficient, tap and both precoder RAMs are
+# ports. The tile has one Liberty view, which
 # serves both corners, and no GDS. The power grid of pdn_tiles.tcl keeps the
 # core straps out of a halo around each tile and feeds its M4 rails, because
 # core straps across the tile pins left the router with shorts and spacing
 # faults. The tiles are kept 4 um apart, as 2 um left too few tracks to the
 # pins on their left edges.
-PNR_MACRO_UNITS = cwk_pcd_coef_store
+PNR_MACRO_UNITS = cwk_pcd_coef_store cwk_vce_upd_commit
 
 ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -83,4 +86,8 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 4 4
 export PDN_TCL             = $(PNR_ROOT)/syn/pnr/pdn_tiles.tcl
 export GDS_ALLOW_EMPTY     = fake.*
+endif
+
+ifeq ($(DESIGN_NAME),cwk_vce_upd_commit)
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macros_upd_commit.tcl
 endif
