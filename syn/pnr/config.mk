@@ -40,8 +40,9 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # needs for its own area (5,711 and 4,185 pins at full size), so they get a
 # lower utilization and pins are placed on every track to fit them on the
 # edge. The precoder's coefficient store and the updater's commit unit are
-# mostly register file tiles, whose pin edges need room for the router. At 40
-# % the commit unit's two tiles left the router with shorts at their pins.
+# mostly register file tiles, whose pin edges need room for the router. The
+# commit unit's core is made large enough for its two tiles to stand apart
+# with their pin edges out, as macros_upd_commit.tcl places them.
 PNR_UTILIZATION            = 40
 PNR_UTILIZATION_monitor    = 25
 PNR_UTILIZATION_regs       = 30
