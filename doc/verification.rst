@@ -386,8 +386,10 @@ inside the depth of progress_bmc. A task that fails, errors or ends undecided
 fails the formal target. On a lightly loaded machine every task passed within 92 seconds
 (``make -f formal/top/formal.mk -j 4 formal-top formal-units``), stream_bmc
 the longest and host_bmc taking 41 seconds. At a load average near 20 on 8
-cores stream_bmc once ran past its limit of 300 seconds and passed when run
-again, and host_bmc took 123 seconds. Each further step of host_bmc costs
+cores stream_bmc once ran past a limit of 300 seconds, and after the ingress
+took the pass flag and epoch with every beat it needed 507 seconds to reach
+depth 32, so every task now has a limit of 1,200 seconds. host_bmc took 123
+seconds at that load. Each further step of host_bmc costs
 more, and depth 47 took 158 seconds on the lightly loaded machine.
 
 7 Mutants

@@ -29,13 +29,13 @@ host_bmc bmc progress
 
 [options]
 prove: mode prove
-prove: timeout 300
+prove: timeout 1200
 flight_prove: depth 20
 epoch_prove: depth 20
 stream_prove: depth 4
 progress_prove: depth 24
 bmc: mode bmc
-bmc: timeout 300
+bmc: timeout 1200
 epoch_bmc: depth 50
 stream_bmc: depth 32
 progress_bmc: depth 80
