@@ -478,11 +478,12 @@ task automatic directed_gate();
   end
   dir_clear_impulses();
 
-  // a 30 dB margin lets 20 dB impulses through
+  // a 30 dB margin lets 20 dB impulses through, and the first sync symbol
+  // hits every line so that the case always has impulse rows
   cfg.gate_margin = 8'd40;
   dir_check       = DIR_WIDE_MARGIN;
   for (int n = 0; n < 15; n++) begin
-    dir_draw_impulses(20);
+    dir_draw_impulses((n == 0) ? 100 : 20);
     dir_sync(1'b0, 1'b0);
   end
   dir_clear_impulses();
