@@ -28,5 +28,5 @@ define coverage_report
 @bash dv/coverage/coverage_merge.sh $(COV_REPORT_DIR) $(COV_DATA_DIR) $(COV_REPORT_DIR)/runs.txt
 @python3 dv/coverage/coverage_check.py --report $(COV_REPORT_DIR) \
   --exclusions $(COV_EXCLUSIONS) --cover-source dv/coverage/cwk_vce_cover.sv \
-  --known $(KNOWN_ISSUES) --min $(COV_MIN)
+  --known $(KNOWN_ISSUES) --min $(COV_MIN) $(COV_CHECK_ARGS)
 endef

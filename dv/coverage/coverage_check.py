@@ -4,8 +4,8 @@
 # ============================================================================
 """Checks the lcov files that verilator_coverage wrote for the merged runs.
 
-Exits 1 when a file cannot be read, when the lines or branches of rtl/*.sv
-fall under the minimum, when an exclusion has no reason or no longer matches
+Exits 1 when a file cannot be read, when the lines or branches of rtl/*.sv,
+or of the sources of a block named by --block, fall under the minimum, when an exclusion has no reason or no longer matches
 its source, or when a cover point of the test plan is never hit and the
 known-issues list does not name it as cover.LABEL.
 """
@@ -104,22 +104,38 @@ def known_points(path):
 # ----------------------------------------------------------------------------
 # Figures
 # ----------------------------------------------------------------------------
-def figure(points):
-    counted = [count for (source, _), count in points.items() if source and RTL_FILE.search(source)]
+def figure(points, prefix=None):
+    counted = [count for (source, _), count in points.items()
+               if source and RTL_FILE.search(source)
+               and (prefix is None or re.search(r"(?:^|/)" + re.escape(prefix), source))]
     hit = sum(1 for count in counted if count > 0)
     return hit, len(counted)
+
+
+def cover_counts(users, path):
+    """Returns {line number: count} of the user points of one cover source."""
+    name = os.path.basename(path)
+    counts = {}
+    for (source, key), count in users.items():
+        if source and os.path.basename(source) == name:
+            counts[key[0]] = counts.get(key[0], 0) + count
+    return counts
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--report", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--cover-source", required=True)
+    parser.add_argument("--exclusions", required=True, action="append")
+    parser.add_argument("--cover-source", required=True, action="append")
+    parser.add_argument("--block", action="append", default=[],
+                        help="NAME=PREFIX, a block whose rtl/PREFIX* sources get their own figure")
     parser.add_argument("--known", required=True)
     parser.add_argument("--min", type=float, required=True)
     args = parser.parse_args()
 
-    failures = check_exclusions(args.exclusions)
+    failures = []
+    for path in args.exclusions:
+        failures += check_exclusions(path)
     lines = read_info(os.path.join(args.report, "lines.info"), "DA")
     branches = read_info(os.path.join(args.report, "branches.info"), "BRDA")
     users = read_info(os.path.join(args.report, "cover.info"), "DA")
@@ -131,26 +147,47 @@ def main():
     line_pct = 100.0 * line_hit / max(line_total, 1)
     branch_pct = 100.0 * branch_hit / max(branch_total, 1)
 
+    # blocks with figures of their own
+    blocks = []
+    for block in args.block:
+        name, _, prefix = block.partition("=")
+        block_lines = figure(lines, prefix)
+        block_branches = figure(branches, prefix)
+        if not block_lines[1] or not block_branches[1]:
+            failures.append(f"no line or branch points of rtl/{prefix}* in the merged runs")
+        blocks.append((name, prefix, block_lines, block_branches))
+
     # cover points, by the lines of their label and property
-    cover_name = os.path.basename(args.cover_source)
-    counts = {}
-    for (source, key), count in users.items():
-        if source and os.path.basename(source) == cover_name:
-            counts[key[0]] = counts.get(key[0], 0) + count
-    labels = cover_labels(args.cover_source)
-    if not labels:
-        failures.append(f"no cover points found in {args.cover_source}")
+    labels = []
     known = known_points(args.known)
     unhit = []
     with open(os.path.join(args.report, "cover_points.txt"), "w", encoding="utf-8") as handle:
-        for label, numbers in labels:
-            seen = [counts[number] for number in numbers if number in counts]
-            handle.write(f"{label:40s} {sum(seen) if seen else 'absent'}\n")
-            if not seen or sum(seen) == 0:
-                unhit.append(label)
+        for path in args.cover_source:
+            counts = cover_counts(users, path)
+            found = cover_labels(path)
+            if not found:
+                failures.append(f"no cover points found in {path}")
+            labels += found
+            for label, numbers in found:
+                seen = [counts[number] for number in numbers if number in counts]
+                handle.write(f"{label:40s} {sum(seen) if seen else 'absent'}\n")
+                if not seen or sum(seen) == 0:
+                    unhit.append(label)
 
     print(f"coverage: lines {line_hit} of {line_total} ({line_pct:.1f} %), "
           f"branches {branch_hit} of {branch_total} ({branch_pct:.1f} %) of rtl/")
+    for name, prefix, (b_line_hit, b_line_total), (b_branch_hit, b_branch_total) in blocks:
+        b_line_pct = 100.0 * b_line_hit / max(b_line_total, 1)
+        b_branch_pct = 100.0 * b_branch_hit / max(b_branch_total, 1)
+        print(f"coverage: {name} lines {b_line_hit} of {b_line_total} ({b_line_pct:.1f} %), "
+              f"branches {b_branch_hit} of {b_branch_total} ({b_branch_pct:.1f} %) "
+              f"of rtl/{prefix}*")
+        print(f"RESULT coverage_{name}_line_percent={b_line_pct:.1f} "
+              f"coverage_{name}_branch_percent={b_branch_pct:.1f} limit={args.min:.0f}")
+        if b_line_pct < args.min:
+            failures.append(f"{name} line coverage {b_line_pct:.1f} % under {args.min:.0f} %")
+        if b_branch_pct < args.min:
+            failures.append(f"{name} branch coverage {b_branch_pct:.1f} % under {args.min:.0f} %")
     print(f"coverage: cover points hit {len(labels) - len(unhit)} of {len(labels)}")
     for label in unhit:
         print(f"  never hit{', known' if label in known else ''}: {label}")

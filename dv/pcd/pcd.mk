@@ -133,11 +133,21 @@ pcd-model-test: $(PCD_MODEL_BUILD)/model_selftest
 PCD_VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
                      --x-initial unique --x-assign unique --top-module tb -O3
 
-$(PCD_BUILD_DIR)/vl_%/Vtb: $(PCD_RTL_SOURCES) $(PCD_TB_SOURCES) $(PCD_MODEL_LIB)
+# One build of each configuration, with line coverage and the cover points,
+# serves both the tests and the coverage report.
+PCD_COV_FLAGS      := --coverage-line --coverage-user
+PCD_COV_LIST       := dv/coverage/cwk_pcd_cover.f
+PCD_COV_EXCLUSIONS := dv/coverage/cwk_pcd_exclusions.vlt
+PCD_COV_SOURCES    := dv/coverage/cwk_pcd_cover.sv \
+                      $(PCD_COV_LIST) $(PCD_COV_EXCLUSIONS)
+PCD_COV_DATA_DIR   ?= $(if $(COV_DATA_DIR),$(COV_DATA_DIR),$(PCD_BUILD_DIR)/cov/data)
+
+$(PCD_BUILD_DIR)/vl_%/Vtb: $(PCD_RTL_SOURCES) $(PCD_TB_SOURCES) $(PCD_COV_SOURCES) $(PCD_MODEL_LIB)
 	@mkdir -p $(@D)
 	@echo "build: precoder testbench for $* in verilator"
-	@$(PCD_VERILATOR_SIM) $(PCD_DEFINES_$*) $(PCD_RTL_WAIVERS) $(PCD_TB_WAIVERS) \
-	  -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_TB_LIST) $(abspath $(PCD_MODEL_LIB)) -LDFLAGS -lm \
+	@$(PCD_VERILATOR_SIM) $(PCD_COV_FLAGS) $(PCD_DEFINES_$*) $(PCD_RTL_WAIVERS) $(PCD_TB_WAIVERS) \
+	  $(PCD_COV_EXCLUSIONS) -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD_COV_LIST) -f $(PCD_TB_LIST) \
+	  $(abspath $(PCD_MODEL_LIB)) -LDFLAGS -lm \
 	  -Mdir $(@D) -o Vtb -j $(PCD_NPROC) \
 	  > $(PCD_BUILD_DIR)/vl_$*.build.log 2>&1 || (tail -40 $(PCD_BUILD_DIR)/vl_$*.build.log; exit 1)
 
@@ -161,13 +171,15 @@ pcd_sim_files = $(PCD_DEFINES_$(1)) -f $(PCD_RTL_LIST) $(PCD_CHK_FILES) -f $(PCD
 
 .SECONDEXPANSION:
 $(PCD_LOG_DIR)/pcd.%.log: $$(call pcd_prereq,pcd.$$*) $(PCD_TEST_LIST)
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(PCD_COV_DATA_DIR)
+	@rm -f $(PCD_COV_DATA_DIR)/pcd.$*.dat
 	@id=pcd.$*; rc=0; \
 	if [ "$(call pcd_field,pcd.$*,4)" = verilator ]; then \
 	  timeout $(PCD_TEST_TIMEOUT) $(PCD_BUILD_DIR)/vl_$(call pcd_field,pcd.$*,3)/Vtb \
 	    +TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) \
 	    +verilator+seed+$(call pcd_field,pcd.$*,5) +verilator+rand+reset+2 \
-	    +verilator+error+limit+50 $(call pcd_plusargs,pcd.$*) > $@.tmp 2>&1 || rc=$$?; \
+	    +verilator+error+limit+50 +verilator+coverage+file+$(PCD_COV_DATA_DIR)/pcd.$*.dat \
+	    $(call pcd_plusargs,pcd.$*) > $@.tmp 2>&1 || rc=$$?; \
 	else \
 	  timeout $(PCD_TEST_TIMEOUT) $(call SIMULATOR_RUN,$(call pcd_sim_files,$(call pcd_field,pcd.$*,3)),$(PCD_MODEL_C) -I $(PCD_MODEL_DIR) -I $(dir $(PCD_CHAN_C)),$(call pcd_field,pcd.$*,5),+TEST=$(call pcd_field,pcd.$*,2) +SEED=$(call pcd_field,pcd.$*,5) $(call pcd_plusargs,pcd.$*)) \
 	    > $@.tmp 2>&1 || rc=$$?; \
@@ -184,8 +196,10 @@ $(PCD_BUILD_DIR)/unit.pcd_model.log: FORCE_PCD
 # The feedback unit's own testbench, in both simulators
 $(PCD_BUILD_DIR)/unit.pcd_feedback.log: FORCE_PCD
 	@mkdir -p $(@D)
+	@mkdir -p $(PCD_COV_DATA_DIR)
+	@rm -f $(PCD_COV_DATA_DIR)/unit.pcd_feedback.dat
 	@rc=0; $(MAKE) --no-print-directory -f dv/pcd/unit/feedback/feedback.mk fb-test fb-sim-test \
-	  > $@.tmp 2>&1 || rc=$$?; \
+	  FB_COV_FILE=$(abspath $(PCD_COV_DATA_DIR))/unit.pcd_feedback.dat > $@.tmp 2>&1 || rc=$$?; \
 	echo "EXIT $$rc" >> $@.tmp; mv $@.tmp $@; echo "ran: unit.pcd_feedback (exit $$rc)"
 
 .PHONY: FORCE_PCD pcd-top-tests
@@ -214,6 +228,23 @@ pcd-test:
 	  $(call pcd_entry_logs,$(PCD_TEST_ENTRIES)) || true
 	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_RESULTS) $(PCD_TEST_ENTRIES)
 
+# The precoder's runs alone through the coverage report of the whole block
+PCD_COV_REPORT_DIR := $(PCD_BUILD_DIR)/cov/report
+
+.PHONY: pcd-coverage
+pcd-coverage:
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k pcd-build || true
+	@$(MAKE) --no-print-directory -f dv/pcd/pcd.mk -k -j $(PCD_NPROC) \
+	  $(call pcd_entry_logs,$(PCD_COV_ENTRIES)) || true
+	@mkdir -p $(PCD_COV_REPORT_DIR)
+	@bash dv/tests/summary.sh $(PCD_KNOWN_ISSUES) $(PCD_COV_REPORT_DIR)/results.txt \
+	  $(PCD_COV_ENTRIES) > $(PCD_COV_REPORT_DIR)/runs.txt 2> $(PCD_COV_REPORT_DIR)/runs.err || true
+	@cat $(PCD_COV_REPORT_DIR)/runs.txt
+	@bash dv/coverage/coverage_merge.sh $(PCD_COV_REPORT_DIR) $(PCD_COV_DATA_DIR) \
+	  $(PCD_COV_REPORT_DIR)/runs.txt
+	@python3 dv/coverage/coverage_check.py --report $(PCD_COV_REPORT_DIR) \
+	  --known $(PCD_KNOWN_ISSUES) --min 90 $(PCD_COV_CHECK)
+
 .PHONY: pcd-clean
 pcd-clean:
 	rm -rf $(PCD_BUILD_DIR) $(dir $(PCD_RESULTS))
@@ -230,7 +261,18 @@ pcd_entry_logs    = $(foreach entry,$(1),$(lastword $(subst :, ,$(entry))))
 
 include formal/pcd/formal.mk
 
+# Verilator runs for the coverage report, as id:log with the coverage file
+# id.dat in the coverage data folder. The feedback unit's runs are merged
+# into one file.
+PCD_COV_IDS     := $(shell awk '!/^\#/ && NF >= 4 && $$3 == "verilator" {print "pcd." $$1 "." $$2 "." $$3 "." $$4}' $(PCD_TEST_LIST))
+PCD_COV_ENTRIES := unit.pcd_feedback:$(PCD_BUILD_DIR)/unit.pcd_feedback.log \
+                   $(foreach id,$(PCD_COV_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
+PCD_COV_CHECK   := --exclusions $(PCD_COV_EXCLUSIONS) --cover-source dv/coverage/cwk_pcd_cover.sv \
+                   --cover-source dv/coverage/cwk_pcd_fb_cover.sv --block precoder=rtl/cwk_pcd
+
 LINT_TARGETS   += pcd-lint
 ELAB_TARGETS   += pcd-elab-default pcd-elab-l2t4
 TEST_ENTRIES   += $(PCD_TEST_ENTRIES)
 FORMAL_TARGETS += $(FORMAL_PCD_RUNS)
+COV_ENTRIES    += $(PCD_COV_ENTRIES)
+COV_CHECK_ARGS += $(PCD_COV_CHECK)

@@ -540,6 +540,34 @@ module tb;
     end
   endtask
 
+  // Codes whose rows the design wrapped or saturated with the expected v
+  logic [15:0] wrap_re_up_seen = '0;
+  logic [15:0] wrap_re_down_seen = '0;
+  logic [15:0] wrap_im_up_seen = '0;
+  logic [15:0] wrap_im_down_seen = '0;
+  logic        linear_sat_seen = 1'b0;
+
+  cwk_pcd_fb_cover u_fb_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wrap_re_up  (wrap_re_up_seen),
+    .wrap_re_down(wrap_re_down_seen),
+    .wrap_im_up  (wrap_im_up_seen),
+    .wrap_im_down(wrap_im_down_seen),
+    .linear_sat  (linear_sat_seen)
+  );
+
+  function automatic void take_cover(input tone_t t, input int line);
+    int code;
+    code = t.code[line];
+    if (!t.effective[line]) return;
+    if (t.v.saturated[line]) linear_sat_seen = 1'b1;
+    if (t.v.wrap_re[line] > 0) wrap_re_up_seen[code] = 1'b1;
+    if (t.v.wrap_re[line] < 0) wrap_re_down_seen[code] = 1'b1;
+    if (t.v.wrap_im[line] > 0) wrap_im_up_seen[code] = 1'b1;
+    if (t.v.wrap_im[line] < 0) wrap_im_down_seen[code] = 1'b1;
+  endfunction
+
   task automatic check_v();
     tone_t    t;
     vsample_t got;
@@ -568,6 +596,8 @@ module tb;
              want_re,
              want_im
              ));
+      end else begin
+        take_cover(t, line);
       end
     end
     v_beats_checked++;

@@ -9,9 +9,14 @@ package fb_ref_pkg;
   typedef logic [DATA_W-1:0] word_t;
   typedef word_t set_words_t[FB_STRIDE];
 
+  // wrap direction of each part (1 up, -1 down, 0 none) and saturation of
+  // each row, for the cover points
   typedef struct {
     longint re[MAX_LINES];
     longint im[MAX_LINES];
+    int     wrap_re[MAX_LINES];
+    int     wrap_im[MAX_LINES];
+    bit     saturated[MAX_LINES];
   } vset_t;
 
   // wrap and saturation events seen by the reference, per code
@@ -119,8 +124,11 @@ package fb_ref_pkg;
     scale_b = header_scale_b(words[0]);
     rows    = NUM_LINES;
     for (int i = 0; i < MAX_LINES; i++) begin
-      v.re[i] = 0;
-      v.im[i] = 0;
+      v.re[i]        = 0;
+      v.im[i]        = 0;
+      v.wrap_re[i]   = 0;
+      v.wrap_im[i]   = 0;
+      v.saturated[i] = 1'b0;
     end
 
     for (int k = 0; k < rows; k++) begin
@@ -149,12 +157,15 @@ package fb_ref_pkg;
       if (linear || code[line] < 2) begin
         v.re[line] = saturate(w_re, V_W);
         v.im[line] = saturate(w_im, V_W);
-        if (v.re[line] != w_re || v.im[line] != w_im) stats.saturated++;
+        v.saturated[line] = v.re[line] != w_re || v.im[line] != w_im;
+        if (v.saturated[line]) stats.saturated++;
       end else begin
         width_re   = (code[line] + 1) / 2 + MOD_BASE + 1;
         width_im   = code[line] / 2 + MOD_BASE + 1;
         v.re[line] = wrap(w_re, width_re);
         v.im[line] = wrap(w_im, width_im);
+        v.wrap_re[line] = (v.re[line] > w_re) ? 1 : (v.re[line] < w_re) ? -1 : 0;
+        v.wrap_im[line] = (v.im[line] > w_im) ? 1 : (v.im[line] < w_im) ? -1 : 0;
         if (v.re[line] != w_re) stats.wrapped_re[code[line]]++;
         if (v.im[line] != w_im) stats.wrapped_im[code[line]]++;
       end

@@ -23,7 +23,13 @@ FB_SIM_BUILDS ?= l16 l2
 FB_RTL ?= rtl/cwk_pcd_pkg.sv rtl/cwk_cmul.sv rtl/cwk_round_sat.sv rtl/cwk_fifo_sync.sv \
           rtl/cwk_ram_1r1w.sv $(sort $(wildcard rtl/cwk_pcd_feedback*.sv)) \
           $(wildcard rtl/chk/cwk_fifo_sync_chk.sv rtl/chk/cwk_pcd_feedback_chk.sv)
-FB_TB  := $(FB_DIR)/fb_ref_pkg.sv $(FB_DIR)/cwk_pcd_feedback_tb.sv
+FB_TB  := $(FB_DIR)/fb_ref_pkg.sv dv/coverage/cwk_pcd_fb_cover.sv $(FB_DIR)/cwk_pcd_feedback_tb.sv
+
+# Line coverage and cover points of every Verilator run, merged into
+# FB_COV_FILE when it is set
+FB_COV_FILE ?=
+FB_COV_DIR  := $(FB_BUILD)/cov
+FB_COV_EXCLUSIONS := $(wildcard dv/coverage/cwk_pcd_exclusions.vlt)
 
 # builds: lines and largest tone count
 FB_BUILDS     ?= l16 l8 l2
@@ -35,7 +41,8 @@ FB_LINES_l2   := 2
 FB_TONES_l2   := 4
 
 FB_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
-             --x-initial unique --x-assign unique -O1 -j 2 -CFLAGS -O0
+             --x-initial unique --x-assign unique -O1 -j 2 -CFLAGS -O0 \
+             --coverage-line --coverage-user
 
 fb_defines = +define+CWK_PCD_NUM_LINES=$(FB_LINES_$(1)) +define+CWK_PCD_MAX_TONES=$(FB_TONES_$(1))
 
@@ -46,7 +53,7 @@ fb_defines = +define+CWK_PCD_NUM_LINES=$(FB_LINES_$(1)) +define+CWK_PCD_MAX_TONE
 # ----------------------------------------------------------------------------
 # A build that fails counts every test of that build as failed.
 fb-test:
-	@mkdir -p $(FB_BUILD); passed=0; failed=0; \
+	@mkdir -p $(FB_BUILD) $(FB_COV_DIR); rm -f $(FB_COV_DIR)/*.dat; passed=0; failed=0; \
 	for build in $(FB_BUILDS); do \
 	  if ! $(MAKE) --no-print-directory -f $(FB_DIR)/feedback.mk fb-build-$$build; then \
 	    for test in $(FB_TESTS); do for seed in $(FB_SEEDS); do \
@@ -56,7 +63,8 @@ fb-test:
 	  for test in $(FB_TESTS); do for seed in $(FB_SEEDS); do \
 	    name=feedback.$$build.$$test.$$seed; log=$(FB_BUILD)/$$build.$$test.$$seed.log; rc=0; \
 	    timeout 600 $(FB_BUILD)/$$build/tb +TEST=$$test +SEED=$$seed \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      +verilator+coverage+file+$(FB_COV_DIR)/$$build.$$test.$$seed.dat > $$log 2>&1 || rc=$$?; \
 	    grep -h "^chain" $$log | sed "s/^/$$name: /"; \
 	    if [ $$rc -eq 0 ] && grep -q "^PASS $$test$$" $$log && ! grep -q "%Error" $$log; then \
 	      echo "passed $$name"; passed=$$((passed + 1)); \
@@ -66,13 +74,17 @@ fb-test:
 	    fi; \
 	  done; done; \
 	done; \
+	if [ -n "$(FB_COV_FILE)" ]; then \
+	  verilator_coverage --write $(FB_COV_FILE) $(FB_COV_DIR)/*.dat > $(FB_COV_DIR)/merge.log 2>&1 \
+	    || { echo "FAILED coverage merge ($(FB_COV_DIR)/merge.log)"; failed=$$((failed + 1)); }; \
+	fi; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 $(FB_BUILDS:%=fb-build-%): fb-build-%:
 	@mkdir -p $(FB_BUILD)
 	@echo "build: feedback unit, $(FB_LINES_$*) lines"
 	@nice verilator $(FB_VFLAGS) --top-module tb $(call fb_defines,$*) \
-	  --Mdir $(FB_BUILD)/$* -o tb $(FB_DIR)/lint.vlt $(FB_RTL) $(FB_TB) \
+	  --Mdir $(FB_BUILD)/$* -o tb $(FB_DIR)/lint.vlt $(FB_COV_EXCLUSIONS) $(FB_RTL) $(FB_TB) \
 	  > $(FB_BUILD)/$*.build.log 2>&1 || { tail -30 $(FB_BUILD)/$*.build.log; exit 1; }
 
 # ----------------------------------------------------------------------------
