@@ -350,6 +350,7 @@ void pcd_model_reset(void) {
   pcd_m.outstanding = 0;
   pcd_m.started_tone = -1;
   pcd_m.started_tag = 0;
+  pcd_m.set_deferred = 0;
 }
 
 int pcd_model_size(int what) {
@@ -457,6 +458,7 @@ static int pcd_abort_tone(void) {
     pcd_out_bypass(index);
   }
   pcd_m.tone_fill = 0;
+  pcd_m.set_deferred = 0;
   return PCD_BEAT_ABORT;
 }
 
@@ -543,19 +545,44 @@ static void pcd_emit_tone(void) {
   pcd_m.tone_fill = 0;
 }
 
+/* A held first beat takes its set once it has left the holding entry, which
+   the testbench sees as the tone's header read or the next accepted beat. */
+static void pcd_resolve_set(void) {
+  pcd_decode_set(pcd_m.tone_number, &pcd_m.tone_set);
+  pcd_m.started_tag = pcd_m.tone_set.tag;
+  pcd_m.set_deferred = 0;
+  if (pcd_m.tone_fill == pcd_m.beats) {
+    pcd_emit_tone();
+  }
+}
+
+int pcd_model_header_read(int tone) {
+  if (!pcd_m.set_deferred || tone != pcd_m.tone_number) {
+    return 0;
+  }
+  pcd_resolve_set();
+  return 1;
+}
+
 int pcd_model_data_beat(const svBitVecVal *data, const svBitVecVal *tuser,
                         int tlast) {
   pcd_fields_t fields = pcd_fields((const uint32_t *)tuser);
   int groups = pcd_m.beats;
   int flags = 0;
+  int held = 0;
   size_t index;
 
   pcd_m.started_tone = -1;
+  if (pcd_m.set_deferred) {
+    pcd_resolve_set();
+  }
 
-  /* a new index at tone 0 group 0 closes the open symbol */
+  /* a new index at tone 0 group 0 closes the open symbol, and while a tone
+     is open the beat waits in the holding entry */
   if (pcd_m.in_symbol && fields.tone == 0 && fields.group == 0 &&
       fields.symbol != pcd_m.sym_index) {
-    flags |= pcd_abort_tone();
+    held = pcd_abort_tone() != 0;
+    flags |= held ? PCD_BEAT_ABORT : 0;
     flags |= pcd_mark_malformed();
     pcd_m.in_symbol = 0;
   }
@@ -582,20 +609,23 @@ int pcd_model_data_beat(const svBitVecVal *data, const svBitVecVal *tuser,
   if (pcd_m.in_error) {
     pcd_out_bypass(index);
   } else {
-    /* the set is taken when the first beat is accepted */
+    /* the set is taken when the first beat is admitted */
     if (pcd_m.tone_fill == 0) {
       pcd_m.tone_number = fields.tone;
       pcd_m.tone_first_out = index;
-      pcd_decode_set(fields.tone, &pcd_m.tone_set);
       pcd_m.started_tone = fields.tone;
-      pcd_m.started_tag = pcd_m.tone_set.tag;
+      pcd_m.set_deferred = held;
+      if (!held) {
+        pcd_decode_set(fields.tone, &pcd_m.tone_set);
+        pcd_m.started_tag = pcd_m.tone_set.tag;
+      }
       flags |= PCD_BEAT_START;
     }
     memcpy(pcd_m.tone_data[pcd_m.tone_fill], data,
            PCD_WORD_U32 * sizeof(uint32_t));
     pcd_m.tone_codes[pcd_m.tone_fill] = fields.codes;
     pcd_m.tone_fill++;
-    if (pcd_m.tone_fill == groups) {
+    if (pcd_m.tone_fill == groups && !pcd_m.set_deferred) {
       pcd_emit_tone();
     }
     pcd_m.exp_group++;

@@ -46,6 +46,7 @@ int  pcd_model_data_beat(const svBitVecVal *data, const svBitVecVal *tuser,
                          int tlast);
 int  pcd_model_started_tone(void);
 int  pcd_model_started_tag(void);
+int  pcd_model_header_read(int tone);
 int  pcd_model_coef_beat(const svBitVecVal *word, int tlast);
 int  pcd_model_pop_beat(svBitVecVal *data, svBitVecVal *tuser, int *tlast);
 int  pcd_model_pending_beats(void);

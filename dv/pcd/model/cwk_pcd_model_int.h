@@ -155,6 +155,7 @@ typedef struct {
   uint32_t  tone_codes[PCD_MAX_BEATS];
   int       started_tone;
   int       started_tag;
+  int       set_deferred;
 
   /* expected egress beats */
   pcd_out_t *out;
