@@ -29,6 +29,8 @@ module cwk_pcd_tb_chk
   input logic [            3:0] pstrb,
   input logic                   pready,
   input logic                   pslverr,
+  input logic                   fb_ram_rd_en,
+  input logic [  FB_ADDR_W-1:0] fb_ram_rd_addr,
   input logic                   fb_ram_wr_en,
   input logic [  FB_ADDR_W-1:0] fb_ram_wr_addr,
   input logic [     DATA_W-1:0] fb_ram_wr_data,
@@ -49,8 +51,7 @@ module cwk_pcd_tb_chk
   typedef struct packed {
     tuser_base_t       user;
     logic              last;
-    logic [TAG_W-1:0]  tag;
-    logic              tag_known;
+    logic [31:0]       ticket;
     logic [3:0]        ineffective;
     logic [3:0]        beyond;
     logic [DATA_W-1:0] data;
@@ -61,8 +62,19 @@ module cwk_pcd_tb_chk
   longint unsigned            symbol_start = 0;
   logic        [TAG_W-1:0]    tone_tag         [MAX_TONES];
   bit                         tone_tag_known   [MAX_TONES];
-  logic        [TAG_W-1:0]    current_tag = '0;
-  bit                         current_tag_known = 1'b0;
+  // A tone takes the tag that its header word holds at the tone's header
+  // read. Its beats share a ticket, which the first read of that header word
+  // after the first beat resolves.
+  typedef struct {
+    int unsigned tone;
+    int unsigned ticket;
+  } header_wait_t;
+
+  header_wait_t               header_waits     [$];
+  logic        [TAG_W-1:0]    ticket_tag       [int unsigned];
+  bit                         ticket_known     [int unsigned];
+  int unsigned                next_ticket = 0;
+  int unsigned                current_ticket = 0;
 
   // LINE_ENABLE as written, and the cycle each bit last fell
   line_set_t                  line_enable = '0;
@@ -157,7 +169,7 @@ module cwk_pcd_tb_chk
       packet_bad        = 1'b0;
       fill_over         = 1'b0;
       line_enable       = '0;
-      current_tag_known = 1'b0;
+      header_waits.delete();
       foreach (enable_fell[i]) enable_fell[i] = cycle;
       foreach (tone_tag_known[t]) tone_tag_known[t] = 1'b0;
       order_ok       = 1'b1;
@@ -186,7 +198,8 @@ module cwk_pcd_tb_chk
           if (user.bypass) begin
             tag_ok = user.tag == '0;
           end else begin
-            tag_ok = !head.tag_known || user.tag == head.tag;
+            tag_ok = ticket_tag.exists(int'(head.ticket)) &&
+                (!ticket_known[int'(head.ticket)] || user.tag == ticket_tag[int'(head.ticket)]);
             for (int k = 0; k < NUM_LANES; k++) begin
               if (head.beyond[k] && m_axis_tdata[32*k+:32] != '0) ineffective_ok = 1'b0;
               if (head.ineffective[k] && m_axis_tdata[32*k+:32] != head.data[32*k+:32]) begin
@@ -207,6 +220,23 @@ module cwk_pcd_tb_chk
       // the fill's last write may come in the first cycle of ready
       if (s_coef_tready) fill_over = 1'b1;
 
+      // A header read resolves every waiting tone of its tone number, with
+      // the tag before this edge's write. A tone aborted before its read, or
+      // bypassed, waits until the next read of its number, which is harmless
+      // because its beats leave with tag 0. Two waiting tones of one number
+      // are admitted one after the other, with no commit of that tone between.
+      if (fb_ram_rd_en && int'(fb_ram_rd_addr) % FB_STRIDE == 0) begin
+        int tone;
+        tone = int'(fb_ram_rd_addr) / FB_STRIDE;
+        for (int i = header_waits.size() - 1; i >= 0; i--) begin
+          if (header_waits[i].tone == tone) begin
+            ticket_tag[header_waits[i].ticket]   = tone_tag[tone];
+            ticket_known[header_waits[i].ticket] = tone_tag_known[tone];
+            header_waits.delete(i);
+          end
+        end
+      end
+
       // header tags as written, before a first beat of this edge takes one
       if (fb_ram_wr_en && int'(fb_ram_wr_addr) % FB_STRIDE == 0) begin
         header_t header;
@@ -225,13 +255,16 @@ module cwk_pcd_tb_chk
         user = s_axis_tuser;
         if (user.base.tone == 0 && user.base.group == 0) symbol_start = cycle;
         if (user.base.group == 0 && int'(user.base.tone) < MAX_TONES) begin
-          current_tag       = tone_tag[int'(user.base.tone)];
-          current_tag_known = tone_tag_known[int'(user.base.tone)];
+          header_wait_t wait_entry;
+          current_ticket    = next_ticket;
+          next_ticket       = next_ticket + 1;
+          wait_entry.tone   = int'(user.base.tone);
+          wait_entry.ticket = current_ticket;
+          header_waits.push_back(wait_entry);
         end
         entry.user        = user.base;
         entry.last        = s_axis_tlast;
-        entry.tag         = current_tag;
-        entry.tag_known   = current_tag_known;
+        entry.ticket      = 32'(current_ticket);
         entry.data        = s_axis_tdata;
         entry.ineffective = '0;
         entry.beyond      = '0;
@@ -294,7 +327,7 @@ module cwk_pcd_tb_chk
   // per-tone set atomicity by tag
   a_set_tag :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready |-> tag_ok)
-  else $error("%m: egress tag is not the tag its tone's set held at its first beat");
+  else $error("%m: egress tag is not the tag its tone's header word held at its header read");
 
   // a non-effective line receives nothing
   a_ineffective_line :

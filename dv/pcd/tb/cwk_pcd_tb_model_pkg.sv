@@ -48,6 +48,7 @@ package cwk_pcd_tb_model_pkg;
   );
   import "DPI-C" function int pcd_model_started_tone();
   import "DPI-C" function int pcd_model_started_tag();
+  import "DPI-C" function int pcd_model_header_read(input int tone);
   import "DPI-C" function int pcd_model_coef_beat(
     input bit [DATA_W-1:0] word,
     input int              tlast

@@ -61,13 +61,43 @@ module cwk_pcd_tb_scoreboard
     bit              active;
   } flight_t;
 
+  // A started tone whose header read has not been seen. The model's words of
+  // its set are taken when the model fixes the set, at the first beat, or
+  // for a beat held in the ingress once it has left the holding entry.
+  typedef struct {
+    int unsigned       tone;
+    bit                held;
+    logic [DATA_W-1:0] words[];
+  } header_wait_t;
+
   // ==========================================================================
   // State
   // ==========================================================================
   owed_t                    owed                  [      $];
   flight_t                  flights               [      $];
+  header_wait_t             header_waits          [      $];
   int unsigned              snap_tones            [      $];
   logic        [DATA_W-1:0] snap_words            [      $];
+
+  // Host RAM read posted by HOST_CMD and not yet seen at the RAM port
+  logic        [      31:0] host_addr = '0;
+  bit                       host_pending = 1'b0;
+  longint unsigned          host_reads_seen = 0;
+  longint unsigned          held_starts = 0;
+  int unsigned              last_started_tone = 0;
+  longint unsigned          held_resolve_cycle = 0;
+
+  // Cycles of port events that the tests of requests that meet time against
+  longint unsigned          last_drop_cycle = 0;
+  longint unsigned          apb_setup_cycle = 0;
+  longint unsigned          last_read_setup_cycle = 0;
+  longint unsigned          last_write_cycle = 0;
+  longint unsigned          host_read_cycle = 0;
+  bit                       write_cycles_enable = 1'b0;
+  longint unsigned          write_cycle           [longint unsigned];
+
+  // Tag of the last precoded beat of each tone, by symbol and tone
+  int unsigned              egress_tag            [longint unsigned];
 
   longint unsigned          cycle = 0;
   longint unsigned          beats_in = 0;
@@ -156,14 +186,43 @@ module cwk_pcd_tb_scoreboard
   // ==========================================================================
   // Ingress
   // ==========================================================================
-  // The model gives the tone a set when its first beat is accepted; the
-  // set's words are taken from the model now and compared with the RAMs
-  // once this edge's writes have landed.
-  function automatic void take_snapshot(input int unsigned tone);
+  // The model's words of a tone's set, at the moment the model fixes it
+  function automatic void model_set_words(input int unsigned tone, ref logic [DATA_W-1:0] words[]);
+    words = new[WB + WP];
+    for (int w = 0; w < WB; w++) words[w] = model_image(MODEL_RAM_FB, fb_address(tone, w));
+    for (int w = 0; w < WP; w++) words[WB+w] = model_image(MODEL_RAM_FF, ff_address(tone, w));
+  endfunction
+
+  // A tone uses the set that the RAMs hold at its header read, so the RAMs
+  // are compared with the model's set at that read, once the edge's writes
+  // have landed (a write in the same cycle would not reach the read).
+  function automatic void take_snapshot(input header_wait_t wait_entry);
     if (!snapshot_enable) return;
-    snap_tones.push_back(tone);
-    for (int w = 0; w < WB; w++) snap_words.push_back(model_image(MODEL_RAM_FB, fb_address(tone, w)));
-    for (int w = 0; w < WP; w++) snap_words.push_back(model_image(MODEL_RAM_FF, ff_address(tone, w)));
+    snap_tones.push_back(wait_entry.tone);
+    foreach (wait_entry.words[w]) snap_words.push_back(wait_entry.words[w]);
+  endfunction
+
+  function automatic void start_flight(input int unsigned tone);
+    flight_t flight;
+    flight.tone        = tone;
+    flight.start_cycle = cycle;
+    flight.reads       = 0;
+    flight.active      = 1'b1;
+    if (flight_enable) flights.push_back(flight);
+  endfunction
+
+  // A held first beat has left the holding entry: the model takes its set
+  // now, and the tone enters flight.
+  function automatic void resolve_held(input int index);
+    held_resolve_cycle = cycle;
+    void'(pcd_model_header_read(int'(header_waits[index].tone)));
+    model_set_words(header_waits[index].tone, header_waits[index].words);
+    header_waits[index].held = 1'b0;
+    start_flight(header_waits[index].tone);
+  endfunction
+
+  function automatic void resolve_all_held();
+    foreach (header_waits[i]) if (header_waits[i].held) resolve_held(i);
   endfunction
 
   function automatic void end_last_flight();
@@ -190,9 +249,11 @@ module cwk_pcd_tb_scoreboard
   function automatic void sample_ingress();
     symbol_started = 1'b0;
     if (rst_n && s_tvalid && s_tready) begin
-      owed_t   entry;
-      int      flags;
-      flight_t flight;
+      owed_t        entry;
+      int           flags;
+      header_wait_t wait_entry;
+      // no beat is accepted while the holding entry is taken
+      resolve_all_held();
       entry.beat.data    = s_tdata;
       entry.beat.user    = s_tuser;
       entry.beat.last    = s_tlast;
@@ -212,15 +273,21 @@ module cwk_pcd_tb_scoreboard
       if ((flags & MODEL_BEAT_ABORT) != 0) begin
         tones_aborted = tones_aborted + 1;
         end_last_flight();
+        drop_aborted_wait();
       end
       if ((flags & MODEL_BEAT_START) != 0) begin
-        tones_started      = tones_started + 1;
-        flight.tone        = int'(pcd_model_started_tone());
-        flight.start_cycle = cycle;
-        flight.reads       = 0;
-        flight.active      = 1'b1;
-        if (flight_enable) flights.push_back(flight);
-        take_snapshot(flight.tone);
+        tones_started   = tones_started + 1;
+        wait_entry.tone = int'(pcd_model_started_tone());
+        // a first beat that closes a symbol with a tone open is held
+        wait_entry.held = (flags & MODEL_BEAT_ABORT) != 0;
+        if (wait_entry.held) begin
+          held_starts = held_starts + 1;
+        end else begin
+          model_set_words(wait_entry.tone, wait_entry.words);
+          start_flight(wait_entry.tone);
+        end
+        header_waits.push_back(wait_entry);
+        last_started_tone = wait_entry.tone;
       end
       while (flights.size() != 0 && !flights[0].active) void'(flights.pop_front());
     end
@@ -238,29 +305,91 @@ module cwk_pcd_tb_scoreboard
         packets_accepted  = packets_accepted + 1;
         last_packet_cycle = cycle;
       end
-      if (result == MODEL_PKT_DROPPED) packets_dropped = packets_dropped + 1;
+      if (result == MODEL_PKT_DROPPED) begin
+        packets_dropped = packets_dropped + 1;
+        last_drop_cycle = cycle;
+      end
     end
   endfunction
 
   // ==========================================================================
   // Set atomicity
   // ==========================================================================
-  // A feedforward read of a tone's word counts for the oldest instance of
-  // that tone in flight. A host read of the same words ends a flight early,
-  // which weakens the write check and never fails it.
-  function automatic void sample_reads();
-    if (rst_n && ff_rd_en && int'(ff_rd_addr) % SP < WP) begin
-      int unsigned tone;
-      tone = int'(ff_rd_addr) / SP;
-      foreach (flights[i]) begin
-        if (flights[i].active && flights[i].tone == tone && flights[i].start_cycle < cycle) begin
-          flights[i].reads++;
-          if (flights[i].reads == WP) flights[i].active = 1'b0;
-          break;
-        end
-      end
-      while (flights.size() != 0 && !flights[0].active) void'(flights.pop_front());
+  // A host read is posted by HOST_CMD and appears once at the RAM port, at
+  // the address of HOST_ADDR. A read there counts as the host's unless it is
+  // the next word of a tone in flight; should the host's read come first,
+  // the datapath's read of the same word is taken as the host's instead, so
+  // every flight still counts WP reads.
+  function automatic bit host_read(input bit ff_ram, input int unsigned address);
+    if (!host_pending || host_addr[31] != ff_ram) return 1'b0;
+    if (ff_ram && address != (int'(host_addr[16:0]) & ((1 << FF_ADDR_W) - 1))) return 1'b0;
+    if (!ff_ram && address != (int'(host_addr[16:0]) & ((1 << FB_ADDR_W) - 1))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int flight_of(input int unsigned tone);
+    foreach (flights[i]) begin
+      if (flights[i].active && flights[i].tone == tone && flights[i].start_cycle < cycle) return i;
     end
+    return -1;
+  endfunction
+
+  function automatic void sample_ff_read();
+    int unsigned tone;
+    int unsigned word;
+    int          index;
+    tone  = int'(ff_rd_addr) / SP;
+    word  = int'(ff_rd_addr) % SP;
+    index = flight_of(tone);
+    if (host_read(1'b1, int'(ff_rd_addr)) && (index < 0 || flights[index].reads != word)) begin
+      host_pending    = 1'b0;
+      host_read_cycle = cycle;
+      host_reads_seen = host_reads_seen + 1;
+      return;
+    end
+    if (word < WP && index >= 0) begin
+      flights[index].reads++;
+      if (flights[index].reads == WP) flights[index].active = 1'b0;
+    end
+    while (flights.size() != 0 && !flights[0].active) void'(flights.pop_front());
+  endfunction
+
+  // The header read of a tone is the first read of its words.
+  function automatic void sample_fb_read();
+    int unsigned tone;
+    int          index;
+    tone  = int'(fb_rd_addr) / SB;
+    index = -1;
+    foreach (header_waits[i]) begin
+      if (header_waits[i].tone == tone) begin
+        index = i;
+        break;
+      end
+    end
+    if (host_read(1'b0, int'(fb_rd_addr)) && (index < 0 || int'(fb_rd_addr) % SB != 0)) begin
+      host_pending    = 1'b0;
+      host_read_cycle = cycle;
+      host_reads_seen = host_reads_seen + 1;
+      return;
+    end
+    if (int'(fb_rd_addr) % SB != 0 || index < 0) return;
+    if (header_waits[index].held) resolve_held(index);
+    take_snapshot(header_waits[index]);
+    header_waits.delete(index);
+  endfunction
+
+  function automatic void sample_reads();
+    if (!rst_n) return;
+    if (ff_rd_en) sample_ff_read();
+    if (fb_rd_en) sample_fb_read();
+  endfunction
+
+  // An aborted tone that has not read its header never will, and a read
+  // that comes for it all the same finds no entry and is let pass.
+  function automatic void drop_aborted_wait();
+    int last;
+    last = header_waits.size() - 1;
+    if (last >= 0 && header_waits[last].tone == last_started_tone) header_waits.delete(last);
   endfunction
 
   function automatic void check_write(input string ram, input int unsigned tone,
@@ -275,8 +404,15 @@ module cwk_pcd_tb_scoreboard
     end
   endfunction
 
+  // Last write cycle of a RAM word, kept while a test asks for it
+  function automatic longint unsigned write_key(input bit ff_ram, input int unsigned address);
+    return {31'd0, ff_ram, 32'(address)};
+  endfunction
+
   function automatic void sample_writes();
     if (!rst_n) return;
+    if (write_cycles_enable && fb_wr_en) write_cycle[write_key(1'b0, int'(fb_wr_addr))] = cycle;
+    if (write_cycles_enable && ff_wr_en) write_cycle[write_key(1'b1, int'(ff_wr_addr))] = cycle;
     if (fb_wr_en && int'(fb_wr_addr) % SB < WB) begin
       check_write("feedback", int'(fb_wr_addr) / SB, int'(fb_wr_addr) % SB);
     end
@@ -403,6 +539,9 @@ module cwk_pcd_tb_scoreboard
         end else if (seen != expected) begin
           report("data, bypass, tag or TLAST differs from the model", entry, seen, expected);
         end
+        if (!seen_user.bypass) begin
+          egress_tag[{32'(seen_user.base.symbol), 32'(seen_user.base.tone)}] = 32'(seen_user.tag);
+        end
         take_latency(entry, seen_user);
         take_capture(entry, seen_user);
       end
@@ -419,9 +558,16 @@ module cwk_pcd_tb_scoreboard
   bit              apb_check_skip = 1'b0;
 
   function automatic void sample_apb();
+    if (rst_n && psel && !penable) apb_setup_cycle = cycle;
+    if (rst_n && psel && penable && pready && !pwrite) last_read_setup_cycle = apb_setup_cycle;
     if (rst_n && psel && penable && pready && pwrite) begin
       int expected;
       apb_writes = apb_writes + 1;
+      last_write_cycle = cycle;
+      if (paddr == REG_HOST_ADDR && !pslverr) begin
+        for (int b = 0; b < 4; b++) if (pstrb[b]) host_addr[8*b+:8] = pwdata[8*b+:8];
+      end
+      if (paddr == REG_HOST_CMD && !pslverr) host_pending = 1'b1;
       if (symbol_started && (paddr == REG_LINE_ENABLE || paddr == REG_CTRL ||
                              paddr == REG_TONE_COUNT)) begin
         config_meets = config_meets + 1;
@@ -443,6 +589,9 @@ module cwk_pcd_tb_scoreboard
     beats_lost = beats_lost + longint'(owed.size());
     owed.delete();
     flights.delete();
+    header_waits.delete();
+    host_pending = 1'b0;
+    host_addr    = '0;
     snap_tones.delete();
     snap_words.delete();
     tone_first_seen = 1'b0;
@@ -464,15 +613,16 @@ module cwk_pcd_tb_scoreboard
   endfunction
 
   // Egress before ingress, so a beat is never owed and paid in one cycle;
-  // reads before writes, so a write in the cycle of a tone's last read
-  // passes, as the RAM returns the old word.
+  // reads before packet beats and writes, so a header read takes the set
+  // before a packet that ends in its cycle, and a write in the cycle of a
+  // tone's last read passes, as the RAM returns the old word.
   always @(posedge clk) begin
     cycle = cycle + 1;
     watchdog_step();
     sample_egress();
     sample_ingress();
-    sample_coef();
     sample_reads();
+    sample_coef();
     sample_writes();
     sample_apb();
   end
