@@ -16,6 +16,7 @@ module cwk_pcd_feedback_chk
     // ports
     input logic                        ing_all_start_valid,
     input logic        [   SLOT_W-1:0] start_slot,
+    input line_set_t                   start_effective,
     input logic                        ing_fb_beat_valid,
     input logic        [   SLOT_W-1:0] beat_slot,
     input logic        [   BEAT_W-1:0] beat_index,
@@ -76,6 +77,37 @@ module cwk_pcd_feedback_chk
 
   function automatic logic [CTX_W-1:0] ring_prev(input logic [CTX_W-1:0] ctx);
     return (ctx == '0) ? CTX_W'(FB_CONTEXTS - 1) : ctx - CTX_W'(1);
+  endfunction
+
+  // ==========================================================================
+  // Lines outside the effective set
+  // ==========================================================================
+  // A lane word is enabled only when both its own line and the line of its
+  // row are effective for the tone, so a line outside the set neither
+  // contributes to another row nor receives from one.
+  line_set_t [TONE_SLOTS-1:0] slot_effective_q;
+  line_set_t                  issue_effective;
+
+  always_ff @(posedge clk) begin
+    if (ing_all_start_valid) slot_effective_q[start_slot] <= start_effective;
+  end
+
+  assign issue_effective = slot_effective_q[ctx_slot[issue_ctx]];
+
+  a_lane_effective_source :
+  assert property (issue_valid |-> (issue_lane_en & ~lane_line_effective(issue_lane_line,
+                                                                          issue_effective)) == '0)
+  else $error("lane word enabled for a line outside the effective set (lanes %b)", issue_lane_en);
+
+  a_lane_effective_row :
+  assert property (issue_valid && !issue_effective[issue_line] |-> issue_lane_en == '0)
+  else $error("row of line %0d outside the effective set takes lane terms", issue_line);
+
+  function automatic logic [NUM_LANES-1:0] lane_line_effective(
+      input logic [NUM_LANES-1:0][LINE_W-1:0] lines, input line_set_t effective);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_line_effective[lane] = effective[lines[lane]];
+    end
   endfunction
 
   // ==========================================================================
@@ -378,6 +410,7 @@ bind cwk_pcd_feedback cwk_pcd_feedback_chk #(
     .rst_n              (rst_n),
     .ing_all_start_valid(ing_all_start_valid),
     .start_slot         (ing_all_start.slot),
+    .start_effective    (ing_all_start.effective),
     .ing_fb_beat_valid  (ing_fb_beat_valid),
     .beat_slot          (ing_fb_beat.slot),
     .beat_index         (ing_fb_beat.beat),
