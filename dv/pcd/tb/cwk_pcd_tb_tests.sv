@@ -298,6 +298,7 @@ module cwk_pcd_tb_tests;
   `include "cwk_pcd_tb_tests_body.svh"
   `include "cwk_pcd_tb_tests_sets.svh"
   `include "cwk_pcd_tb_tests_targets.svh"
+  `include "cwk_pcd_tb_tests_meet.svh"
 
   // ==========================================================================
   // Dispatch
@@ -384,6 +385,10 @@ module cwk_pcd_tb_tests;
         "full_load":       test_full_load();
         "latency":         test_latency();
         "accuracy":        test_accuracy();
+        "meet_event_clear":   test_meet_event_clear();
+        "meet_counter_clear": test_meet_counter_clear();
+        "meet_host_commit":   test_meet_host_commit();
+        "held_restart":       test_held_restart();
         default:           found = 1'b0;
       endcase
     end
