@@ -172,17 +172,16 @@ endtask
 // ----------------------------------------------------------------------------
 // A host read of a word that a commit writes
 // ----------------------------------------------------------------------------
-// A packet for an idle tone commits at once. A host read of one of its words
-// starts at a delay that sweeps across the cycle the commit writes that
-// word, and must return the old or the new word.
-task automatic host_read_word(input bit ff_ram, input int unsigned address,
-                              output logic [DATA_W-1:0] word, output bit done);
+// A packet for an idle tone commits once its last beat is in. HOST_ADDR names
+// one of the tone's words, and HOST_CMD is written at a delay after the
+// packet is queued that sweeps across the cycle the commit writes that word.
+// The read must return the old or the new word.
+task automatic host_read_word(output logic [DATA_W-1:0] word, output bit done);
   logic [31:0] status;
   logic [31:0] part;
   int          polls;
   word = '0;
   done = 1'b0;
-  reg_write(REG_HOST_ADDR, {ff_ram, 14'd0, 17'(address)});
   reg_write(REG_HOST_CMD, 32'd1);
   if (last_slverr) begin
     fail("HOST_CMD refused");
@@ -206,6 +205,8 @@ task automatic host_read_word(input bit ff_ram, input int unsigned address,
 endtask
 
 task automatic test_meet_host_commit();
+  localparam int TRIALS = 24;
+  localparam int STEP = (FILL_TONE_CYCLES + 12 + TRIALS - 1) / TRIALS;
   int unsigned tones;
   int unsigned meets;
   int unsigned old_words;
@@ -217,13 +218,13 @@ task automatic test_meet_host_commit();
   set_tone_count(tones);
   load_sets(tones, 8192, 2);
   tb.u_scoreboard.write_cycles_enable = 1'b1;
-  for (int trial = 0; trial < 2 * 24; trial++) begin
+  for (int trial = 0; trial < 2 * TRIALS; trial++) begin
     coef_beat_t        beats[$];
     bit                ff_ram;
     int unsigned       tone;
     int unsigned       word;
     int unsigned       address;
-    int unsigned       delay;
+    int                delay;
     logic [DATA_W-1:0] old_word;
     logic [DATA_W-1:0] new_word;
     logic [DATA_W-1:0] seen;
@@ -233,17 +234,19 @@ task automatic test_meet_host_commit();
     bit                done;
     ff_ram  = trial % 2 == 1;
     tone    = (trial / 2) % tones;
-    delay   = 2 * (trial / 2);
+    delay   = PACKET_BEATS - 6 + STEP * (trial / 2);
     word    = ff_ram ? WP / 2 : WB / 2;
     address = ff_ram ? ff_address(tone, word) : fb_address(tone, word);
     old_word = model_image(ff_ram ? MODEL_RAM_FF : MODEL_RAM_FB, address);
     build_packet(rng, tone, take_tag(), 8192, 2, PKT_OK, beats);
     new_word = beats[ff_ram ? WB + word : word].data;
     packets  = tb.u_scoreboard.packets_accepted;
+    reg_write(REG_HOST_ADDR, {ff_ram, 14'd0, 17'(address)});
+    @(posedge tb.clk);
     foreach (beats[i]) tb.u_coef_src.push(beats[i]);
+    repeat ((delay > 0) ? delay : 0) @(posedge tb.clk);
+    host_read_word(seen, done);
     while (tb.u_scoreboard.packets_accepted == packets && tb.rst_n) @(posedge tb.clk);
-    repeat (delay) @(posedge tb.clk);
-    host_read_word(ff_ram, address, seen, done);
     if (!done) continue;
     if (seen === old_word) old_words++;
     else if (seen === new_word) new_words++;
