@@ -268,7 +268,7 @@ PCD_COV_IDS     := $(shell awk '!/^\#/ && NF >= 4 && $$3 == "verilator" {print "
 PCD_COV_ENTRIES := unit.pcd_feedback:$(PCD_BUILD_DIR)/unit.pcd_feedback.log \
                    $(foreach id,$(PCD_COV_IDS),$(id):$(PCD_LOG_DIR)/$(id).log)
 PCD_COV_CHECK   := --exclusions $(PCD_COV_EXCLUSIONS) --cover-source dv/coverage/cwk_pcd_cover.sv \
-                   --cover-source dv/coverage/cwk_pcd_fb_cover.sv --block precoder=rtl/cwk_pcd
+                   --cover-source dv/coverage/cwk_pcd_fb_cover.sv --block precoder=cwk_pcd
 
 LINT_TARGETS   += pcd-lint
 ELAB_TARGETS   += pcd-elab-default pcd-elab-l2t4
