@@ -52,7 +52,7 @@ only. Its parts are listed below.
                        the first fill, backdoor peek
    Scoreboard          Every output beat bit-exactly against the model (data, sideband,
                        bypass flag, tag, TLAST), the set of every tone against the RAMs
-                       at its first beat, RAM writes to a tone in flight, register write
+                       at its header read, RAM writes to a tone in flight, register write
                        responses, latency per tone, output watchdog
    Invariant checker   Concurrent assertions bound into ``cwk_pcd`` (Section 2.3)
    Model over DPI-C    Expected outputs, register values, RAM images, and the
@@ -74,8 +74,13 @@ first beat of its tone commits after that tone.
 For each data beat the model applies the framing checks and the bypass of
 Section 7 of the specification, fixes the effective set and the linear flag at
 the symbol's first beat, and takes the tone's set from its image of the RAMs
-at the tone's first beat. When the last beat of a tone arrives it runs the
-feedback and feedforward arithmetic of Sections 4.4 and 4.5 in 64-bit integers
+at the tone's first beat. A first beat of tone 0 that closes a symbol while a
+tone is open waits in the ingress's holding entry, and a packet for tone 0 that
+ends in the meantime commits before the tone is admitted. The model therefore
+takes that tone's set only when the scoreboard reports the tone's header read
+at the feedback RAM port (``pcd_model_header_read``), or at the next accepted
+data beat, whichever comes first. When the last beat of a tone arrives it runs
+the feedback and feedforward arithmetic of Sections 4.4 and 4.5 in 64-bit integers
 with exact sums, and forms the output beats with their tag. For each packet it
 applies the checks of Section 5.3 and, for a packet that passes, writes its
 words into the image at once, because a first beat of its tone accepted later
@@ -95,7 +100,18 @@ of a symbol by a new index, packet drops and the register refusals.
 
 The checker ``cwk_pcd_tb_chk`` is bound into the top level in every test and
 watches only its ports. Its assertions are listed below. The scoreboard adds
-its own set and flight checks, also listed.
+its own set and flight checks, and the feedback unit's bound checker the lane
+check of lines outside the effective set, also listed.
+
+The scoreboard takes a tone's set at its header read, the first read of the
+tone's words at the feedback RAM port, as the specification does. It then
+compares every word of the set in both RAMs with the model's set of the tone.
+A tone is in flight from its first beat, or for a held first beat from the
+moment it leaves the holding entry, until its last feedforward read. Host RAM
+reads are told apart from the datapath's: the scoreboard follows HOST_ADDR and
+HOST_CMD, and the one read at the RAM port that matches the posted address is
+the host's unless it is the next word of a tone in flight. Host reads
+therefore never count towards a tone's flight.
 
 .. table:: Invariants
 
@@ -105,16 +121,20 @@ its own set and flight checks, also listed.
    No tone lost or        Every output beat carries the sideband and TLAST of the oldest
    duplicated             accepted input beat not yet out (a_egress_owed, a_egress_order)
    Set atomicity by tag   A precoded beat carries the tag that the tone's header word held
-                          in the feedback RAM when its first beat was accepted, a bypassed
-                          beat carries tag 0 (a_set_tag). The scoreboard compares every
-                          word of the tone's set in both RAMs with the model's set at that
-                          moment, and fails any write to the tone's words from then until
-                          its last feedforward read
+                          in the feedback RAM at the tone's header read, a bypassed beat
+                          carries tag 0 (a_set_tag). The scoreboard compares every
+                          word of the tone's set in both RAMs with the model's set at the
+                          tone's header read, and fails any write to the tone's words from
+                          its first beat until its last feedforward read
    Non-effective line     A precoded beat returns the input of every line that is invalid
-   receives nothing       in TUSER or whose LINE_ENABLE bit fell before the symbol started,
-                          and zero for lines at or above L (a_ineffective_line). That such
-                          a line contributes nothing is checked by the scoreboard, because
-                          the model leaves it out of every sum
+   neither contributes    in TUSER or whose LINE_ENABLE bit fell before the symbol started,
+   nor receives           and zero for lines at or above L (a_ineffective_line). In the
+                          feedback, a lane word is enabled only when its own line and the
+                          line of its row are both in the tone's effective set
+                          (a_lane_effective_source, a_lane_effective_row in
+                          ``cwk_pcd_feedback_chk``). That such a line adds nothing to the
+                          feedforward sums is checked by the scoreboard, because the model
+                          leaves it out of every sum
    No dropped packet      After the fill, every RAM write is a word of the oldest accepted
    moves a coefficient    packet not yet committed on that RAM, at its tone's address, and
                           a packet leaves the list when all its words are written
@@ -201,13 +221,136 @@ invariant checker, which check every beat and every RAM write in every test.
    full_load         2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
                      streaming in: lane busy of both groups, refresh length, symbol period
    accuracy          Sets and points from the channel library, every output to its receivers
+   meet_event_clear  A write of 1 to PACKET_DROP's status bit swept across the edge at which a
+                     dropped packet raises it: the bit stays set when the raise comes in the
+                     cycle of the clear or later, and is cleared otherwise
+   meet_counter_     COUNTER_CLEAR swept across the edge at which a dropped packet counts in
+   clear             DROP_COUNT: 0 after a clear at that edge or later, 1 after a clear two or
+                     more cycles earlier
+   meet_host_commit  Host reads of a feedback and a feedforward word of a tone whose packet
+                     commits, started at delays that sweep across the commit's write of that
+                     word: every read returns the old or the new word
+   held_restart      Tone 0 of a new symbol held in the ingress's holding entry while the last
+                     beat of a packet for tone 0 arrives, at every beat position of the open
+                     tone: the tone waits for the commit, its set at the header read is the
+                     new one and it leaves with the new tag
    ================  ================================================================================
+
+The sweeps of meet_event_clear and meet_counter_clear first measure, with
+reads whose setup phase crosses it, the edge at which a dropped packet shows
+in the register, and fail when no single such edge exists. A read returns the
+value held in its setup phase, and a write acts at the end of its access
+phase, so both are placed to the cycle from the port. The specification does
+not say in which cycle a counter's increment falls, so a COUNTER_CLEAR one
+cycle before the counter shows the increment may read 0 or 1 and is reported
+only.
 
 The test target counts a run as passed when it prints its pass line and no
 error. A failing run listed in the project's known-issues list is counted as
 failed and reported, but does not fail the target.
 
-4 Targets
+4 Coverage
+==========
+
+4.1 Cover Points
+----------------
+
+The cover points of the test plan are cover properties of the module
+``cwk_pcd_cover`` (``dv/coverage``), which the precoder's coverage builds bind
+into ``cwk_pcd``. They watch the ports, the records between the units, and a
+few named flops inside the units where no port shows the case: the ingress's
+holding entry, the feedback's lane choice and prefetch levels, and the
+register unit's event raise. The modulo and saturation points are cover
+properties of ``cwk_pcd_fb_cover``, which the feedback unit's testbench
+instantiates. Its testbench sets a code's bit when a row of that code wrapped
+in that direction, or a linear row saturated, and the unit's v matched the
+reference. The points are listed below.
+
+.. table:: Cover points
+
+   ===================================  ===================================================================
+   Point                                Hit when
+   ===================================  ===================================================================
+   c_abort_beat1 to c_abort_beat3       A tone is aborted after 1, 2 or 3 beats, that is by a framing
+                                        error at that beat position of a tone in flight
+   c_abort_beat1_pending to             The same while a packet for the aborted tone is pending
+   c_abort_beat3_pending
+   c_restart_held                       A new symbol's first beat waits in the ingress's holding entry
+   c_restart_held_tone0_pending         The same while a packet for tone 0 is pending
+   c_fb_contexts_full                   All three feedback contexts are taken
+   c_fb_lanes_contended                 The lanes take a word of one context while another context holds
+                                        a prefetched word
+   c_fb_lanes_younger                   The lanes take a word of a younger context while the oldest holds
+                                        one
+   c_fb_wrap_re_up, c_fb_wrap_re_down,  Every code 2 to 15 has wrapped up and down, in the real and in the
+   c_fb_wrap_im_up, c_fb_wrap_im_down   imaginary part (feedback unit)
+   c_fb_linear_row_sat                  A linear row saturated (feedback unit)
+   c_drop_early_last,                   A packet is dropped for early TLAST, missing TLAST, a tone of
+   c_drop_missing_last, c_drop_tone,    MAX_TONES or more, or an order that is no permutation
+   c_drop_order
+   c_packet_ok                          A packet is accepted
+   c_packet_both_buffers_full           A packet beat is offered while both staging buffers hold one
+   c_commit_meets_tone_start            A packet's pending flag rises in the cycle its tone's start is
+                                        recorded, so the commit is ready in the cycle the tone's first
+                                        beat passes its checks
+   c_egress_stall_commit                The egress is held by backpressure while a commit writes
+   c_host_read_meets_commit             A host read and a commit's write of the same word come within
+                                        four cycles
+   c_ff_sat, c_ff_sat_beat              A feedforward output saturates, and four or more in one cycle
+   c_event_meets_clear                  An event is raised in the cycle a write clears its status bit
+   c_clear_meets_increment              COUNTER_CLEAR in the cycle a unit pulses a counter's increment
+   ===================================  ===================================================================
+
+4.2 Measure
+-----------
+
+Each top-level build of the test list and each build of the feedback unit's
+testbench is compiled once with Verilator's line and branch coverage and the
+cover points, and the same build runs the tests. Every Verilator run of the
+list writes its own coverage file, and the feedback unit's runs are merged
+into one file. The precoder joins ``make coverage`` with these runs, and
+``make -f dv/pcd/pcd.mk pcd-coverage`` reports the precoder alone. The report
+counts the lines and branches of the precoder's own sources, ``rtl/cwk_pcd*``,
+apart from the shared primitives, and fails under 90 % of either, on a cover
+point never hit and not named in the known-issues list, and on an exclusion
+without its reason.
+
+4.3 Exclusions
+--------------
+
+Exclusions are Verilator configuration commands in
+``dv/coverage/cwk_pcd_exclusions.vlt``, each with its reason and the start of
+the first excluded line, which the report checks. The file holds none, because
+the figures meet the limit without them.
+
+4.4 Results
+-----------
+
+The figures below come from ``make -f dv/pcd/pcd.mk pcd-coverage``, which
+merged 67 Verilator runs of the test list and the feedback unit's
+108 runs (three builds, 18 tests, two seeds). The run left out the 2-line meet_host_commit run, which failed on a fault of
+the test (its host reads came after the 3-cycle commit). After the fix that
+run and the 16-line one were run again on rebuilt testbenches and passed, and
+the report was not run again with them.
+
+.. table:: Coverage of the precoder
+
+   =========================  ===================  =======
+   Figure                     Measured             Limit
+   =========================  ===================  =======
+   Lines of rtl/cwk_pcd*      94.6 % (436 of 461)             90 %
+   Branches of rtl/cwk_pcd*   99.7 % (584 of 586)           90 %
+   Cover points hit           29 of 29            all
+   =========================  ===================  =======
+
+The lines not hit lie in the register unit (14), the feedback row stage (6)
+and the ingress (5), and the branches not hit in the register unit and the
+feedforward lane. They were not examined, because the verifiers do not read
+the RTL bodies. The rarest points were c_commit_meets_tone_start,
+c_event_meets_clear and c_clear_meets_increment, hit once each, by
+commit_race, meet_event_clear and meet_counter_clear.
+
+5 Targets
 =========
 
 The targets of the specification are measured by the tests below. The test
@@ -253,7 +396,7 @@ time, and hands every output to the library, which passes it through the
 channel and each receiver's FEQ and modulo. Every output is also checked
 bit-exactly against the model.
 
-5 Deliberate Test Bugs
+6 Deliberate Test Bugs
 ======================
 
 To show that the checks can fail, the faults below were applied once, by hand,
@@ -282,7 +425,7 @@ as listed.
         off by one LSB
    ===  =======================================  ==============  =============================================
 
-6 Running
+7 Running
 =========
 
 The precoder's checks run from the repository root with the commands below.
@@ -303,13 +446,18 @@ Test logs, builds and the model library are placed in ``build/pcd``.
                                                                         last line with the passed and failed
                                                                         counts
    ``make -f dv/pcd/pcd.mk pcd-test-one TEST=t CFG=b SIM=s SEED=n``     One run of the list
+   ``make -f dv/pcd/pcd.mk pcd-coverage``                               Every testbench build, the Verilator
+                                                                        runs of the list and the feedback
+                                                                        unit's tests, then the coverage report
+                                                                        of the precoder alone in
+                                                                        build/pcd/cov/report
    ===================================================================  ======================================
 
 The Verilator builds compile with two jobs, one build at a time, and the tests
 run two at a time. The default build's testbench takes about ten minutes to
 compile on a loaded machine, and the whole list about as long again.
 
-7 Results
+8 Results
 =========
 
 The figures below come from one run of ``make -f dv/pcd/pcd.mk pcd-test`` on
@@ -381,30 +529,50 @@ CFG=default`` in Verilator and with SIM=simulator, and passed in both: 32,768
 beats of four symbols, every output bit-exact across three boundaries at which
 a line was enabled and another disabled.
 
-8 Not Run or Not Covered
+The tests meet_event_clear, meet_counter_clear, meet_host_commit and
+held_restart joined the list after that run. Their Verilator runs ran in the
+coverage run of Section 4.4 and passed, meet_host_commit after the fix
+described there, and held_restart also passed in the simulator at 64 tones.
+Their figures are listed below.
+
+.. table:: Requests that meet
+
+   ========================================  ==========================  ==============================
+   Figure                                    Measured                    Run
+   ========================================  ==========================  ==============================
+   Dropping beat to PACKET_DROP shown        raised 1 cycle after        meet_event_clear.t64
+   Clears in the cycle of the raise          1 of 25, bit stayed set     meet_event_clear.t64
+   Dropping beat to DROP_COUNT shown         2 cycles after              meet_counter_clear.t64
+   Clears in the cycle of the increment      1 of 25, counter read 0     meet_counter_clear.t64
+   Clear one cycle before the increment      counter read 0              meet_counter_clear.t64
+   Host reads within 4 cycles of the         6 of 48 (old/new 20/28)     meet_host_commit.t64
+   commit's write of their word
+                                             20 of 48 (old/new 12/36)    meet_host_commit.l2t4
+   Held restart beats that waited for the    3 of 3 (every position)     held_restart.t64
+   commit and left with the new tag          1 of 1                      held_restart.l8
+   ========================================  ==========================  ==============================
+
+9 Not Run or Not Covered
 ========================
 
 The items below were not run, or are covered only in part, at the time of
 this document.
 
-- Line and branch coverage of the precoder's RTL is not measured, and the
-  precoder has no cover points and no planted-fault (mutant) rows yet.
 - The formal proofs of the precoder are not part of the runs listed here.
-- Three cases of the table of requests that meet (Section 11 of the
-  specification) have no directed test: an event raised in the cycle its
-  status bit is cleared, a counter increment in the cycle of COUNTER_CLEAR,
-  and a host read of a word that a commit writes. The model masks the outcome
-  of the last, which the specification leaves free.
-- That a non-effective line contributes nothing is checked by the scoreboard's
-  bit-exact comparison, not by a port assertion, because the port checker
-  holds no model of the arithmetic.
-- The flight check counts a host read of a tone's feedforward words as a
-  feedforward read, so host reads under traffic can end a tone's flight early
-  in the testbench. This weakens the write check in host_read and never fails
-  it.
+- That a non-effective line adds nothing to the feedforward sums is checked by
+  the scoreboard's bit-exact comparison, not by an assertion, because no unit
+  port shows the feedforward's pair gating. Its part in the feedback rows is
+  checked by the feedback checker's assertions.
+- The scoreboard fixes the set of a held first beat at the tone's header read
+  or at the next accepted data beat, while the design fixes it at admission.
+  A packet for that tone that ends between the two would be expected with its
+  new set. held_restart ends the packet while the beat is still held.
+- The port checker resolves the tag of every waiting tone of one tone number
+  at the first header read of that number. Two such tones take the same tag,
+  which is wrong only if a commit of that tone falls between their reads.
 - FF_BUSY_COUNT, FB_BUSY_COUNT and CYCLE_COUNT are measured, not predicted by
   the model, because the specification does not fix them cycle by cycle.
 - The accuracy run covers 64 tones and eight symbols at two seeds, not 2,048
   tones. The full-load run uses one seed.
-- The deliberate test bugs of Section 5 were run once by hand and are not part
+- The deliberate test bugs of Section 6 were run once by hand and are not part
   of the test target.

@@ -236,10 +236,13 @@ that ends without a verdict or a coverage file fails the target.
 cover point records as lcov files, one for each kind, and the annotated
 sources. A short check (``dv/coverage/coverage_check.py``) counts the records
 of the design's own sources, ``rtl/*.sv``, so checkers, testbench and formal
-harness are left out of the figures. A source line or branch of a module that
-is instantiated several times, or built in several configurations, is hit when
-any instance hit it. A cover point is read from the records of its label and
-property lines in ``dv/coverage/cwk_vce_cover.sv``.
+harness are left out of the figures. The precoder's sources (``rtl/cwk_pcd*``)
+also get figures of their own, which must meet the same limit. A source line
+or branch of a module that is instantiated several times, or built in several
+configurations, is hit when any instance hit it. A cover point is read from
+the records of its label and property lines in ``dv/coverage/cwk_vce_cover.sv``,
+or for the precoder in ``cwk_pcd_cover.sv`` and ``cwk_pcd_fb_cover.sv`` of the
+same folder, whose exclusions are in ``cwk_pcd_exclusions.vlt``.
 
 The target fails when the lines or the branches are under 90 % in total, when a
 cover point is never hit and the known-issues list does not name it (as
@@ -280,8 +283,9 @@ included, and counted source lines and branches of the canceller's RTL.
 Lines are 99.1 % (1,032 of 1,041) and branches 99.7 % (885 of 888) against
 the limit of 90 %, and all 86 cover points were hit. The run that measured
 them left out the 8-line sync_overrun run, which had not yet been listed as a
-known failure. The precoder's RTL is not measured (see the known-issues
-list).
+known failure. The precoder's runs have joined the target since, and their
+figures, measured on their own, are given in the candlewick-PCD Verification
+Plan, Section 4.4.
 
 6 Formal Proofs
 ===============
