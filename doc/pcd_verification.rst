@@ -168,73 +168,73 @@ invariant checker, which check every beat and every RAM write in every test.
 
 .. table:: Top-level tests
 
-   ================  ================================================================================
-   Test              Checks
-   ================  ================================================================================
-   smoke             Identity sets on a few tones, counters after the symbols
-   reg_access        Reset value of every word, PSLVERR on every hole and unaligned address,
-                     read-only and write-only registers, strobes, TONE_COUNT refusals, HOST_CMD
-                     refused with a strobe low and past either RAM, host reads of the last words,
-                     W1C with strobes, the interrupt, COUNTER_CLEAR with its byte off and on
-   reg_first_cycle   An APB access in the first cycle after reset, a data beat and a packet beat
-                     offered all through the fill and never withdrawn, both slaves not ready
-                     before MAX_TONES x max(WB, WP) cycles, FILL_DONE, then both beats taken
-   identity          Identity sets with random and linear codes, random inputs, a sync symbol,
-                     the RAM images after the fill
-   random_coef       Random sets at scales 0 to 3, random TUSER masks and LINE_ENABLE
-   modulo_codes      Every code 0 to 15 on every line, random and grid inputs
-   sync_linear       Sync symbols precoded linearly whatever the codes
-   ctrl_linear       CTRL.LINEAR set for two symbols, then cleared
-   line_boundary     A line enabled and another disabled at each of nine symbol boundaries, source
-                     back to back, the write landing from eight beats before to just after the
-                     boundary, and a sync symbol among them
-   line_full_load    The same at full load: 2,048 tones with random sets at 17.5 cycles a beat and
-                     143,750 cycles a symbol, the write landing two beats before each of three
-                     boundaries, a sync symbol among them
-   config_race       LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
-                     offered from zero to six cycles later, so that the write's access phase ends in
-                     the cycle the beat is accepted in some trials, counted and required
-   sync_after_data   Sync symbols right after data symbols, back to back, bit-exact
-   malformed         Every framing error kind at the first beat, the last beat and a random one,
-                     each followed by a clean symbol, a symbol starting at tone 1, random errors
-                     under random egress backpressure
-   frame_in_flight   A framing error (wrong group, early TLAST, restart with a new index, wrong
-                     tone, mask change) at every beat position of a tone in flight while a packet
-                     for that tone waits for its commit, and the next symbol using the new set
-   packet_flight     A packet for a tone in flight commits after the tone
-   packet_b2b        Two packets for one tone back to back, the later stays
-   packet_faults     Packets cut short, without TLAST, with a bad tone and with a bad order,
-                     between good ones, DROP_COUNT, PACKET_DROP and the interrupt
-   packet_traffic    Packets streaming during traffic, some faulty, random gaps and backpressure
-   commit_hold       Commit length on the RAM ports and the hold of the tone's first beat
-                     offered in the cycle after the packet's last beat
-   commit_race       The tone's first beat offered from four packet beats before the packet's
-                     last beat to two cycles after it, so that the two meet in one cycle
-   tone_count        TONE_COUNT changed between symbols and while a symbol streams
-   backpressure      Long egress stalls while sets commit
-   reset_traffic     Reset in mid-symbol and mid-packet, an access in the first cycle after it, the
-                     fill rewriting every used word, traffic after it
-   full_scale        Full-scale inputs, linear and modulo, SAT_COUNT and OUTPUT_SAT, all-zero inputs
-   host_read         Host reads of both RAMs idle and under traffic, HOST_DONE, a second command
-                     while one is busy
-   latency           Latency back to back, at full-load pacing and at the beat limits (limit 320)
-   full_load         2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
-                     streaming in: lane busy of both groups, refresh length, symbol period
-   accuracy          Sets and points from the channel library, every output to its receivers
-   meet_event_clear  A write of 1 to PACKET_DROP's status bit swept across the edge at which a
-                     dropped packet raises it: the bit stays set when the raise comes in the
-                     cycle of the clear or later, and is cleared otherwise
-   meet_counter_     COUNTER_CLEAR swept across the edge at which a dropped packet counts in
-   clear             DROP_COUNT: 0 after a clear at that edge or later, 1 after a clear two or
-                     more cycles earlier
-   meet_host_commit  Host reads of a feedback and a feedforward word of a tone whose packet
-                     commits, started at delays that sweep across the commit's write of that
-                     word: every read returns the old or the new word
-   held_restart      Tone 0 of a new symbol held in the ingress's holding entry while the last
-                     beat of a packet for tone 0 arrives, at every beat position of the open
-                     tone: the tone waits for the commit, its set at the header read is the
-                     new one and it leaves with the new tag
-   ================  ================================================================================
+   ==================  ================================================================================
+   Test                Checks
+   ==================  ================================================================================
+   smoke               Identity sets on a few tones, counters after the symbols
+   reg_access          Reset value of every word, PSLVERR on every hole and unaligned address,
+                       read-only and write-only registers, strobes, TONE_COUNT refusals, HOST_CMD
+                       refused with a strobe low and past either RAM, host reads of the last words,
+                       W1C with strobes, the interrupt, COUNTER_CLEAR with its byte off and on
+   reg_first_cycle     An APB access in the first cycle after reset, a data beat and a packet beat
+                       offered all through the fill and never withdrawn, both slaves not ready
+                       before MAX_TONES x max(WB, WP) cycles, FILL_DONE, then both beats taken
+   identity            Identity sets with random and linear codes, random inputs, a sync symbol,
+                       the RAM images after the fill
+   random_coef         Random sets at scales 0 to 3, random TUSER masks and LINE_ENABLE
+   modulo_codes        Every code 0 to 15 on every line, random and grid inputs
+   sync_linear         Sync symbols precoded linearly whatever the codes
+   ctrl_linear         CTRL.LINEAR set for two symbols, then cleared
+   line_boundary       A line enabled and another disabled at each of nine symbol boundaries, source
+                       back to back, the write landing from eight beats before to just after the
+                       boundary, and a sync symbol among them
+   line_full_load      The same at full load: 2,048 tones with random sets at 17.5 cycles a beat and
+                       143,750 cycles a symbol, the write landing two beats before each of three
+                       boundaries, a sync symbol among them
+   config_race         LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
+                       offered from zero to six cycles later, so that the write's access phase ends in
+                       the cycle the beat is accepted in some trials, counted and required
+   sync_after_data     Sync symbols right after data symbols, back to back, bit-exact
+   malformed           Every framing error kind at the first beat, the last beat and a random one,
+                       each followed by a clean symbol, a symbol starting at tone 1, random errors
+                       under random egress backpressure
+   frame_in_flight     A framing error (wrong group, early TLAST, restart with a new index, wrong
+                       tone, mask change) at every beat position of a tone in flight while a packet
+                       for that tone waits for its commit, and the next symbol using the new set
+   packet_flight       A packet for a tone in flight commits after the tone
+   packet_b2b          Two packets for one tone back to back, the later stays
+   packet_faults       Packets cut short, without TLAST, with a bad tone and with a bad order,
+                       between good ones, DROP_COUNT, PACKET_DROP and the interrupt
+   packet_traffic      Packets streaming during traffic, some faulty, random gaps and backpressure
+   commit_hold         Commit length on the RAM ports and the hold of the tone's first beat
+                       offered in the cycle after the packet's last beat
+   commit_race         The tone's first beat offered from four packet beats before the packet's
+                       last beat to two cycles after it, so that the two meet in one cycle
+   tone_count          TONE_COUNT changed between symbols and while a symbol streams
+   backpressure        Long egress stalls while sets commit
+   reset_traffic       Reset in mid-symbol and mid-packet, an access in the first cycle after it, the
+                       fill rewriting every used word, traffic after it
+   full_scale          Full-scale inputs, linear and modulo, SAT_COUNT and OUTPUT_SAT, all-zero inputs
+   host_read           Host reads of both RAMs idle and under traffic, HOST_DONE, a second command
+                       while one is busy
+   latency             Latency back to back, at full-load pacing and at the beat limits (limit 320)
+   full_load           2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
+                       streaming in: lane busy of both groups, refresh length, symbol period
+   accuracy            Sets and points from the channel library, every output to its receivers
+   meet_event_clear    A write of 1 to PACKET_DROP's status bit swept across the edge at which a
+                       dropped packet raises it: the bit stays set when the raise comes in the
+                       cycle of the clear or later, and is cleared otherwise
+   meet_counter_clear  COUNTER_CLEAR swept across the edge at which a dropped packet counts in
+                       DROP_COUNT: 0 after a clear at that edge or later, 1 after a clear two or
+                       more cycles earlier
+   meet_host_commit    Host reads of a feedback and a feedforward word of a tone whose packet
+                       commits, started at delays that sweep across the commit's write of that
+                       word: every read returns the old or the new word
+   held_restart        Tone 0 of a new symbol held in the ingress's holding entry while the last
+                       beat of a packet for tone 0 arrives, at every beat position of the open
+                       tone: the tone waits for the commit, its set at the header read is the
+                       new one and it leaves with the new tag
+   ==================  ================================================================================
 
 The sweeps of meet_event_clear and meet_counter_clear first measure, with
 reads whose setup phase crosses it, the edge at which a dropped packet shows
@@ -327,25 +327,33 @@ the figures meet the limit without them.
 -----------
 
 The figures below come from ``make -f dv/pcd/pcd.mk pcd-coverage``, which
-merged 67 Verilator runs of the test list and the feedback unit's
-108 runs (three builds, 18 tests, two seeds). The run left out the 2-line meet_host_commit run, which failed on a fault of
-the test (its host reads came after the 3-cycle commit). After the fix that
-run and the 16-line one were run again on rebuilt testbenches and passed, and
-the report was not run again with them.
+merged 67 Verilator runs of the test list and the feedback unit's 108 runs
+(three builds, 18 tests, two seeds). The run left out the 2-line
+meet_host_commit run, which failed on a fault of the test: its host reads came
+after the 3-cycle commit. After the fix that run and the 16-line one ran again
+on rebuilt testbenches and passed, and the report was not run again with them.
 
 .. table:: Coverage of the precoder
 
-   =========================  ===================  =======
+   =========================  ===================  =====
    Figure                     Measured             Limit
-   =========================  ===================  =======
-   Lines of rtl/cwk_pcd*      94.6 % (436 of 461)             90 %
-   Branches of rtl/cwk_pcd*   99.7 % (584 of 586)           90 %
-   Cover points hit           29 of 29            all
-   =========================  ===================  =======
+   =========================  ===================  =====
+   Lines of rtl/cwk_pcd*      94.6 % (436 of 461)  90 %
+   Branches of rtl/cwk_pcd*   99.7 % (584 of 586)  90 %
+   Cover points hit           29 of 29             all
+   =========================  ===================  =====
 
-The lines not hit lie in the register unit (14), the feedback row stage (6)
-and the ingress (5), and the branches not hit in the register unit and the
-feedforward lane. They were not examined, because the verifiers do not read
+After the pipelining changes to the ingress, the feedforward and the lane
+multipliers were merged, the 33 Verilator runs of the t64 build ran again on a
+rebuilt testbench and all passed. Those runs alone, without the other builds
+and the feedback unit, cover 94.8 % of the lines (452 of 477) and 98.3 % of
+the branches (459 of 467) of ``rtl/cwk_pcd*`` and hit all 24 top-level cover
+points, measured with the same merge and check scripts. The default, l8 and
+l2t4 builds and the whole coverage target were not run again on the merge.
+
+The lines not hit in the first run lie in the register unit (14), the
+feedback row stage (6) and the ingress (5), and the branches not hit in the
+register unit and the feedforward lane. They were not examined, because the verifiers do not read
 the RTL bodies. The rarest points were c_commit_meets_tone_start,
 c_event_meets_clear and c_clear_meets_increment, hit once each, by
 commit_race, meet_event_clear and meet_counter_clear.
