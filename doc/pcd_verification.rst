@@ -344,12 +344,14 @@ on rebuilt testbenches and passed, and the report was not run again with them.
    =========================  ===================  =====
 
 After the pipelining changes to the ingress, the feedforward and the lane
-multipliers were merged, the 33 Verilator runs of the t64 build ran again on a
-rebuilt testbench and all passed. Those runs alone, without the other builds
-and the feedback unit, cover 94.8 % of the lines (452 of 477) and 98.3 % of
-the branches (459 of 467) of ``rtl/cwk_pcd*`` and hit all 24 top-level cover
-points, measured with the same merge and check scripts. The default, l8 and
-l2t4 builds and the whole coverage target were not run again on the merge.
+multipliers were merged, the 33 Verilator runs of the t64 build and the 15 of
+the l2t4 build ran again on rebuilt testbenches, and the feedback unit's
+2-line build ran its 36 runs. All passed. The t64 runs alone cover 94.8 % of
+the lines (452 of 477) and 98.3 % of the branches (459 of 467) of
+``rtl/cwk_pcd*`` and hit all 24 top-level cover points, and the unit's 2-line
+runs hit its five points, measured with the same merge and check scripts. The
+default and l8 builds, the unit's 16- and 8-line builds and the whole coverage
+target were not run again on the merge.
 
 The lines not hit in the first run lie in the register unit (14), the
 feedback row stage (6) and the ingress (5), and the branches not hit in the
