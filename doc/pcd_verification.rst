@@ -52,7 +52,7 @@ only. Its parts are listed below.
                        the first fill, backdoor peek
    Scoreboard          Every output beat bit-exactly against the model (data, sideband,
                        bypass flag, tag, TLAST), the set of every tone against the RAMs
-                       at its first beat, RAM writes to a tone in flight, register write
+                       at its header read, RAM writes to a tone in flight, register write
                        responses, latency per tone, output watchdog
    Invariant checker   Concurrent assertions bound into ``cwk_pcd`` (Section 2.3)
    Model over DPI-C    Expected outputs, register values, RAM images, and the
@@ -81,8 +81,13 @@ first beat of its tone commits after that tone.
 For each data beat the model applies the framing checks and the bypass of
 Section 7 of the specification, fixes the effective set and the linear flag at
 the symbol's first beat, and takes the tone's set from its image of the RAMs
-at the tone's first beat. When the last beat of a tone arrives it runs the
-feedback and feedforward arithmetic of Sections 4.4 and 4.5 in 64-bit integers
+at the tone's first beat. A first beat of tone 0 that closes a symbol while a
+tone is open waits in the ingress's holding entry, and a packet for tone 0 that
+ends in the meantime commits before the tone is admitted. The model therefore
+takes that tone's set only when the scoreboard reports the tone's header read
+at the feedback RAM port (``pcd_model_header_read``), or at the next accepted
+data beat, whichever comes first. When the last beat of a tone arrives it runs
+the feedback and feedforward arithmetic of Sections 4.4 and 4.5 in 64-bit integers
 with exact sums, and forms the output beats with their tag. For each packet it
 applies the checks of Section 5.3 and, for a packet that passes, writes its
 words into the image at once, because a first beat of its tone accepted later
@@ -102,7 +107,18 @@ of a symbol by a new index, packet drops and the register refusals.
 
 The checker ``cwk_pcd_tb_chk`` is bound into the top level in every test and
 watches only its ports. Its assertions are listed below. The scoreboard adds
-its own set and flight checks, also listed.
+its own set and flight checks, and the feedback unit's bound checker the lane
+check of lines outside the effective set, also listed.
+
+The scoreboard takes a tone's set at its header read, the first read of the
+tone's words at the feedback RAM port, as the specification does. It then
+compares every word of the set in both RAMs with the model's set of the tone.
+A tone is in flight from its first beat, or for a held first beat from the
+moment it leaves the holding entry, until its last feedforward read. Host RAM
+reads are told apart from the datapath's: the scoreboard follows HOST_ADDR and
+HOST_CMD, and the one read at the RAM port that matches the posted address is
+the host's unless it is the next word of a tone in flight. Host reads
+therefore never count towards a tone's flight.
 
 .. table:: Invariants
 
@@ -117,16 +133,20 @@ its own set and flight checks, also listed.
                           group G-1, so a tone cut short by an abort leaves bypassed
                           (a_tone_whole)
    Set atomicity by tag   A precoded beat carries the tag that the tone's header word held
-                          in the feedback RAM when its first beat was accepted, a bypassed
-                          beat carries tag 0 (a_set_tag). The scoreboard compares every
-                          word of the tone's set in both RAMs with the model's set at that
-                          moment, and fails any write to the tone's words from then until
-                          its last feedforward read
+                          in the feedback RAM at the tone's header read, a bypassed beat
+                          carries tag 0 (a_set_tag). The scoreboard compares every
+                          word of the tone's set in both RAMs with the model's set at the
+                          tone's header read, and fails any write to the tone's words from
+                          its first beat until its last feedforward read
    Non-effective line     A precoded beat returns the input of every line that is invalid
-   receives nothing       in TUSER or whose LINE_ENABLE bit fell before the symbol started,
-                          and zero for lines at or above L (a_ineffective_line). That such
-                          a line contributes nothing is checked by the scoreboard, because
-                          the model leaves it out of every sum
+   neither contributes    in TUSER or whose LINE_ENABLE bit fell before the symbol started,
+   nor receives           and zero for lines at or above L (a_ineffective_line). In the
+                          feedback, a lane word is enabled only when its own line and the
+                          line of its row are both in the tone's effective set
+                          (a_lane_effective_source, a_lane_effective_row in
+                          ``cwk_pcd_feedback_chk``). That such a line adds nothing to the
+                          feedforward sums is checked by the scoreboard, because the model
+                          leaves it out of every sum
    No dropped packet      After the fill, every RAM write is a word of the oldest accepted
    moves a coefficient    packet not yet committed on that RAM, at its tone's address, and
                           a packet leaves the list when all its words are written
@@ -160,66 +180,199 @@ invariant checker, which check every beat and every RAM write in every test.
 
 .. table:: Top-level tests
 
-   ================  ================================================================================
-   Test              Checks
-   ================  ================================================================================
-   smoke             Identity sets on a few tones, counters after the symbols
-   reg_access        Reset value of every word, PSLVERR on every hole and unaligned address,
-                     read-only and write-only registers, strobes, TONE_COUNT refusals, HOST_CMD
-                     refused with a strobe low and past either RAM, host reads of the last words,
-                     W1C with strobes, the interrupt, COUNTER_CLEAR with its byte off and on
-   reg_first_cycle   An APB access in the first cycle after reset, a data beat and a packet beat
-                     offered all through the fill and never withdrawn, both slaves not ready
-                     before MAX_TONES x max(WB, WP) cycles, FILL_DONE, then both beats taken
-   identity          Identity sets with random and linear codes, random inputs, a sync symbol,
-                     the RAM images after the fill
-   random_coef       Random sets at scales 0 to 3, random TUSER masks and LINE_ENABLE
-   modulo_codes      Every code 0 to 15 on every line, random and grid inputs
-   sync_linear       Sync symbols precoded linearly whatever the codes
-   ctrl_linear       CTRL.LINEAR set for two symbols, then cleared
-   line_boundary     A line enabled and another disabled at each of nine symbol boundaries, source
-                     back to back, the write landing from eight beats before to just after the
-                     boundary, and a sync symbol among them
-   line_full_load    The same at full load: 2,048 tones with random sets at 17.5 cycles a beat and
-                     143,750 cycles a symbol, the write landing two beats before each of three
-                     boundaries, a sync symbol among them
-   config_race       LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
-                     offered from zero to six cycles later, so that the write's access phase ends in
-                     the cycle the beat is accepted in some trials, counted and required
-   sync_after_data   Sync symbols right after data symbols, back to back, bit-exact
-   malformed         Every framing error kind at the first beat, the last beat and a random one,
-                     each followed by a clean symbol, a symbol starting at tone 1, random errors
-                     under random egress backpressure
-   frame_in_flight   A framing error (wrong group, early TLAST, restart with a new index, wrong
-                     tone, mask change) at every beat position of a tone in flight while a packet
-                     for that tone waits for its commit, and the next symbol using the new set
-   packet_flight     A packet for a tone in flight commits after the tone
-   packet_b2b        Two packets for one tone back to back, the later stays
-   packet_faults     Packets cut short, without TLAST, with a bad tone and with a bad order,
-                     between good ones, DROP_COUNT, PACKET_DROP and the interrupt
-   packet_traffic    Packets streaming during traffic, some faulty, random gaps and backpressure
-   commit_hold       Commit length on the RAM ports and the hold of the tone's first beat
-                     offered in the cycle after the packet's last beat
-   commit_race       The tone's first beat offered from four packet beats before the packet's
-                     last beat to two cycles after it, so that the two meet in one cycle
-   tone_count        TONE_COUNT changed between symbols and while a symbol streams
-   backpressure      Long egress stalls while sets commit
-   reset_traffic     Reset in mid-symbol and mid-packet, an access in the first cycle after it, the
-                     fill rewriting every used word, traffic after it
-   full_scale        Full-scale inputs, linear and modulo, SAT_COUNT and OUTPUT_SAT, all-zero inputs
-   host_read         Host reads of both RAMs idle and under traffic, HOST_DONE, a second command
-                     while one is busy
-   latency           Latency back to back, at full-load pacing and at the beat limits (limit 320)
-   full_load         2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
-                     streaming in: lane busy of both groups, refresh length, symbol period
-   accuracy          Sets and points from the channel library, every output to its receivers
-   ================  ================================================================================
+   ==================  ================================================================================
+   Test                Checks
+   ==================  ================================================================================
+   smoke               Identity sets on a few tones, counters after the symbols
+   reg_access          Reset value of every word, PSLVERR on every hole and unaligned address,
+                       read-only and write-only registers, strobes, TONE_COUNT refusals, HOST_CMD
+                       refused with a strobe low and past either RAM, host reads of the last words,
+                       W1C with strobes, the interrupt, COUNTER_CLEAR with its byte off and on
+   reg_first_cycle     An APB access in the first cycle after reset, a data beat and a packet beat
+                       offered all through the fill and never withdrawn, both slaves not ready
+                       before MAX_TONES x max(WB, WP) cycles, FILL_DONE, then both beats taken
+   identity            Identity sets with random and linear codes, random inputs, a sync symbol,
+                       the RAM images after the fill
+   random_coef         Random sets at scales 0 to 3, random TUSER masks and LINE_ENABLE
+   modulo_codes        Every code 0 to 15 on every line, random and grid inputs
+   sync_linear         Sync symbols precoded linearly whatever the codes
+   ctrl_linear         CTRL.LINEAR set for two symbols, then cleared
+   line_boundary       A line enabled and another disabled at each of nine symbol boundaries, source
+                       back to back, the write landing from eight beats before to just after the
+                       boundary, and a sync symbol among them
+   line_full_load      The same at full load: 2,048 tones with random sets at 17.5 cycles a beat and
+                       143,750 cycles a symbol, the write landing two beats before each of three
+                       boundaries, a sync symbol among them
+   config_race         LINE_ENABLE, CTRL.LINEAR and TONE_COUNT written while a symbol's first beat is
+                       offered from zero to six cycles later, so that the write's access phase ends in
+                       the cycle the beat is accepted in some trials, counted and required
+   sync_after_data     Sync symbols right after data symbols, back to back, bit-exact
+   malformed           Every framing error kind at the first beat, the last beat and a random one,
+                       each followed by a clean symbol, a symbol starting at tone 1, random errors
+                       under random egress backpressure
+   frame_in_flight     A framing error (wrong group, early TLAST, restart with a new index, wrong
+                       tone, mask change) at every beat position of a tone in flight while a packet
+                       for that tone waits for its commit, and the next symbol using the new set
+   packet_flight       A packet for a tone in flight commits after the tone
+   packet_b2b          Two packets for one tone back to back, the later stays
+   packet_faults       Packets cut short, without TLAST, with a bad tone and with a bad order,
+                       between good ones, DROP_COUNT, PACKET_DROP and the interrupt
+   packet_traffic      Packets streaming during traffic, some faulty, random gaps and backpressure
+   commit_hold         Commit length on the RAM ports and the hold of the tone's first beat
+                       offered in the cycle after the packet's last beat
+   commit_race         The tone's first beat offered from four packet beats before the packet's
+                       last beat to two cycles after it, so that the two meet in one cycle
+   tone_count          TONE_COUNT changed between symbols and while a symbol streams
+   backpressure        Long egress stalls while sets commit
+   reset_traffic       Reset in mid-symbol and mid-packet, an access in the first cycle after it, the
+                       fill rewriting every used word, traffic after it
+   full_scale          Full-scale inputs, linear and modulo, SAT_COUNT and OUTPUT_SAT, all-zero inputs
+   host_read           Host reads of both RAMs idle and under traffic, HOST_DONE, a second command
+                       while one is busy
+   latency             Latency back to back, at full-load pacing and at the beat limits (limit 320)
+   full_load           2,048 tones at 143,750 cycles a symbol with a full refresh of 2,048 sets
+                       streaming in: lane busy of both groups, refresh length, symbol period
+   accuracy            Sets and points from the channel library, every output to its receivers
+   meet_event_clear    A write of 1 to PACKET_DROP's status bit swept across the edge at which a
+                       dropped packet raises it: the bit stays set when the raise comes in the
+                       cycle of the clear or later, and is cleared otherwise
+   meet_counter_clear  COUNTER_CLEAR swept across the edge at which a dropped packet counts in
+                       DROP_COUNT: 0 after a clear at that edge or later, 1 after a clear two or
+                       more cycles earlier
+   meet_host_commit    Host reads of a feedback and a feedforward word of a tone whose packet
+                       commits, started at delays that sweep across the commit's write of that
+                       word: every read returns the old or the new word
+   held_restart        Tone 0 of a new symbol held in the ingress's holding entry while the last
+                       beat of a packet for tone 0 arrives, at every beat position of the open
+                       tone: the tone waits for the commit, its set at the header read is the
+                       new one and it leaves with the new tag
+   ==================  ================================================================================
+
+The sweeps of meet_event_clear and meet_counter_clear first measure, with
+reads whose setup phase crosses it, the edge at which a dropped packet shows
+in the register, and fail when no single such edge exists. A read returns the
+value held in its setup phase, and a write acts at the end of its access
+phase, so both are placed to the cycle from the port. The specification does
+not say in which cycle a counter's increment falls, so a COUNTER_CLEAR one
+cycle before the counter shows the increment may read 0 or 1 and is reported
+only.
 
 The test target counts a run as passed when it prints its pass line and no
 error. A failing run listed in the project's known-issues list is counted as
 failed and reported, but does not fail the target.
 
-4 Targets
+4 Coverage
+==========
+
+4.1 Cover Points
+----------------
+
+The cover points of the test plan are cover properties of the module
+``cwk_pcd_cover`` (``dv/coverage``), which the precoder's coverage builds bind
+into ``cwk_pcd``. They watch the ports, the records between the units, and a
+few named flops inside the units where no port shows the case: the ingress's
+holding entry, the feedback's lane choice and prefetch levels, and the
+register unit's event raise. The modulo and saturation points are cover
+properties of ``cwk_pcd_fb_cover``, which the feedback unit's testbench
+instantiates. Its testbench sets a code's bit when a row of that code wrapped
+in that direction, or a linear row saturated, and the unit's v matched the
+reference. The points are listed below.
+
+.. table:: Cover points
+
+   ===================================  ===================================================================
+   Point                                Hit when
+   ===================================  ===================================================================
+   c_abort_beat1 to c_abort_beat3       A tone is aborted after 1, 2 or 3 beats, that is by a framing
+                                        error at that beat position of a tone in flight
+   c_abort_beat1_pending to             The same while a packet for the aborted tone is pending
+   c_abort_beat3_pending
+   c_restart_held                       A new symbol's first beat waits in the ingress's holding entry
+   c_restart_held_tone0_pending         The same while a packet for tone 0 is pending
+   c_fb_contexts_full                   All three feedback contexts are taken
+   c_fb_lanes_contended                 The lanes take a word of one context while another context holds
+                                        a prefetched word
+   c_fb_lanes_younger                   The lanes take a word of a younger context while the oldest holds
+                                        one
+   c_fb_wrap_re_up, c_fb_wrap_re_down,  Every code 2 to 15 has wrapped up and down, in the real and in the
+   c_fb_wrap_im_up, c_fb_wrap_im_down   imaginary part (feedback unit)
+   c_fb_linear_row_sat                  A linear row saturated (feedback unit)
+   c_drop_early_last,                   A packet is dropped for early TLAST, missing TLAST, a tone of
+   c_drop_missing_last, c_drop_tone,    MAX_TONES or more, or an order that is no permutation
+   c_drop_order
+   c_packet_ok                          A packet is accepted
+   c_packet_both_buffers_full           A packet beat is offered while both staging buffers hold one
+   c_commit_meets_tone_start            A packet's pending flag rises in the cycle its tone's start is
+                                        recorded, so the commit is ready in the cycle the tone's first
+                                        beat passes its checks
+   c_egress_stall_commit                The egress is held by backpressure while a commit writes
+   c_host_read_meets_commit             A host read and a commit's write of the same word come within
+                                        four cycles
+   c_ff_sat, c_ff_sat_beat              A feedforward output saturates, and four or more in one cycle
+   c_event_meets_clear                  An event is raised in the cycle a write clears its status bit
+   c_clear_meets_increment              COUNTER_CLEAR in the cycle a unit pulses a counter's increment
+   ===================================  ===================================================================
+
+4.2 Measure
+-----------
+
+Each top-level build of the test list and each build of the feedback unit's
+testbench is compiled once with Verilator's line and branch coverage and the
+cover points, and the same build runs the tests. Every Verilator run of the
+list writes its own coverage file, and the feedback unit's runs are merged
+into one file. The precoder joins ``make coverage`` with these runs, and
+``make -f dv/pcd/pcd.mk pcd-coverage`` reports the precoder alone. The report
+counts the lines and branches of the precoder's own sources, ``rtl/cwk_pcd*``,
+apart from the shared primitives, and fails under 90 % of either, on a cover
+point never hit and not named in the known-issues list, and on an exclusion
+without its reason.
+
+4.3 Exclusions
+--------------
+
+Exclusions are Verilator configuration commands in
+``dv/coverage/cwk_pcd_exclusions.vlt``, each with its reason and the start of
+the first excluded line, which the report checks. The file holds none, because
+the figures meet the limit without them.
+
+4.4 Results
+-----------
+
+The figures below come from ``make -f dv/pcd/pcd.mk pcd-coverage``, which
+merged 67 Verilator runs of the test list and the feedback unit's 108 runs
+(three builds, 18 tests, two seeds). The run left out the 2-line
+meet_host_commit run, which failed on a fault of the test: its host reads came
+after the 3-cycle commit. After the fix that run and the 16-line one ran again
+on rebuilt testbenches and passed, and the report was not run again with them.
+
+.. table:: Coverage of the precoder
+
+   =========================  ===================  =====
+   Figure                     Measured             Limit
+   =========================  ===================  =====
+   Lines of rtl/cwk_pcd*      94.6 % (436 of 461)  90 %
+   Branches of rtl/cwk_pcd*   99.7 % (584 of 586)  90 %
+   Cover points hit           29 of 29             all
+   =========================  ===================  =====
+
+After the pipelining changes to the ingress, the feedforward and the lane
+multipliers were merged, the 33 Verilator runs of the t64 build and the 15 of
+the l2t4 build ran again on rebuilt testbenches, and the feedback unit's
+2-line build ran its 36 runs. All passed. The t64 runs alone cover 94.8 % of
+the lines (452 of 477) and 98.3 % of the branches (459 of 467) of
+``rtl/cwk_pcd*`` and hit all 24 top-level cover points, and the unit's 2-line
+runs hit its five points, measured with the same merge and check scripts. The
+default and l8 builds, the unit's 16- and 8-line builds and the whole coverage
+target were not run again on the merge.
+
+The lines not hit in the first run lie in the register unit (14), the
+feedback row stage (6) and the ingress (5), and the branches not hit in the
+register unit and the feedforward lane. They were not examined, because the verifiers do not read
+the RTL bodies. The rarest points were c_commit_meets_tone_start,
+c_event_meets_clear and c_clear_meets_increment, hit once each, by
+commit_race, meet_event_clear and meet_counter_clear.
+
+5 Targets
 =========
 
 The targets of the specification are measured by the tests below. The test
@@ -286,7 +439,7 @@ does, and hands the model's outputs to the library. Its figures are those of
 the bit-accurate model, which every simulated output matches, and not of a
 simulation of the block.
 
-5 Deliberate Test Bugs
+6 Deliberate Test Bugs
 ======================
 
 To show that the checks can fail, the faults below were applied once, by hand,
@@ -315,7 +468,7 @@ as listed.
         off by one LSB
    ===  =======================================  ==============  =============================================
 
-5.1 Mutant Rows
+6.1 Mutant Rows
 ---------------
 
 The precoder's 30 rows of the mutant table (rows 33 to 62) are deliberate
@@ -357,7 +510,7 @@ in one run of ``make -j2 mutant-equiv`` at a load average near 22 on 8 cores.
    60   ``mutant-equiv-60-default``  SymbiYosys, PDR   16 lines             unbounded  16 s
    ===  ===========================  ================  ===================  =========  ====
 
-6 Running
+7 Running
 =========
 
 The precoder's checks run from the repository root with the commands below.
@@ -381,7 +534,12 @@ Test logs, builds and the model library are placed in ``build/pcd``.
    ``make -f dv/pcd/pcd.mk pcd-model-accuracy``                         The model's accuracy on 2,048 tones,
                                                                         also part of pcd-test
    ``make -f formal/pcd/formal.mk formal-pcd``                          Every formal task, two at a time
-   ``make -f formal/pcd/formal.mk formal-pcd-<file>.<task>``            One formal task (Section 8)
+   ``make -f formal/pcd/formal.mk formal-pcd-<file>.<task>``            One formal task (Section 9)
+   ``make -f dv/pcd/pcd.mk pcd-coverage``                               Every testbench build, the Verilator
+                                                                        runs of the list and the feedback
+                                                                        unit's tests, then the coverage report
+                                                                        of the precoder alone in
+                                                                        build/pcd/cov/report
    ===================================================================  ======================================
 
 The Verilator builds compile with two jobs, one build at a time, and the tests
@@ -397,7 +555,7 @@ cycle on that every control output is known and that the outputs of Section 8
 of the specification are low, then releases reset and checks the control
 outputs for 256 cycles and one register read.
 
-7 Results
+8 Results
 =========
 
 The figures below come from one run of ``make -f dv/pcd/pcd.mk pcd-test`` on
@@ -490,10 +648,33 @@ CFG=default`` in Verilator and with SIM=simulator, and passed in both: 32,768
 beats of four symbols, every output bit-exact across three boundaries at which
 a line was enabled and another disabled.
 
-8 Formal Proofs
+The tests meet_event_clear, meet_counter_clear, meet_host_commit and
+held_restart joined the list after that run. Their Verilator runs ran in the
+coverage run of Section 4.4 and passed, meet_host_commit after the fix
+described there, and held_restart also passed in the simulator at 64 tones.
+Their figures are listed below.
+
+.. table:: Requests that meet
+
+   ========================================  ==========================  ==============================
+   Figure                                    Measured                    Run
+   ========================================  ==========================  ==============================
+   Dropping beat to PACKET_DROP shown        raised 1 cycle after        meet_event_clear.t64
+   Clears in the cycle of the raise          1 of 25, bit stayed set     meet_event_clear.t64
+   Dropping beat to DROP_COUNT shown         2 cycles after              meet_counter_clear.t64
+   Clears in the cycle of the increment      1 of 25, counter read 0     meet_counter_clear.t64
+   Clear one cycle before the increment      counter read 0              meet_counter_clear.t64
+   Host reads within 4 cycles of the         6 of 48 (old/new 20/28)     meet_host_commit.t64
+   commit's write of their word
+                                             20 of 48 (old/new 12/36)    meet_host_commit.l2t4
+   Held restart beats that waited for the    3 of 3 (every position)     held_restart.t64
+   commit and left with the new tag          1 of 1                      held_restart.l8
+   ========================================  ==========================  ==============================
+
+9 Formal Proofs
 ===============
 
-8.1 Block-Level Contract
+9.1 Block-Level Contract
 ------------------------
 
 The harness ``cwk_pcd_contract_fv`` drives the whole block through its ports
@@ -571,7 +752,7 @@ reset values.
 
 All three are bounded proofs: each checks every trace from reset up to its
 depth and nothing beyond. The depths are those that end within a few minutes
-on one core (Section 8.3). Property directed reachability was tried on the
+on one core (Section 9.3). Property directed reachability was tried on the
 2-line block with no loss and the bypass tag added to the properties of
 l2_bmc, and stopped undecided at its limit of 10 minutes. No strengthening
 invariants were written for k-induction.
@@ -609,7 +790,7 @@ Fault 2 was also built into a copy of the whole repository and run with
 frame_in_flight at 16 lines and 64 tones in Verilator, where a_tone_whole,
 a_set_tag and the scoreboard reported the aborted tones' beats.
 
-8.2 Coefficient Store
+9.2 Coefficient Store
 ---------------------
 
 The harness ``cwk_pcd_coef_store_fv`` drives the coefficient store alone at 2
@@ -626,7 +807,7 @@ find one: it was stopped undecided after 7.5 minutes at frame 20. The
 staging RAM's words and buffer order are internal to the store and not named
 by the design description, so the invariant was not written by hand.
 
-8.3 Tasks and Times
+9.3 Tasks and Times
 -------------------
 
 The tasks are listed below. Each ran alone on one core (``taskset -c 0``)
@@ -657,31 +838,28 @@ present design. The coefficient store tasks ran on the design before the
 latest pipelining of the lane multipliers and the ingress, which left every
 file they read unchanged.
 
-9 Not Run or Not Covered
-========================
+10 Not Run or Not Covered
+=========================
 
 The items below were not run, or are covered only in part, at the time of
 this document.
 
-- Line and branch coverage of the precoder's RTL is not measured, and the
-  precoder has no cover points.
-- The contract proofs are bounded (Section 8.1). Order and bypass data are
+- The contract proofs are bounded (Section 9.1). Order and bypass data are
   proved at 8 lines only to depth 15, before any aborted tone's beat leaves,
   and no precoded tone leaves within the 8-line depths, so the set tag of
   precoded beats is checked in simulation only.
   The data of committed words is proved to depth 32 at 2 lines only.
-- Three cases of the table of requests that meet (Section 11 of the
-  specification) have no directed test: an event raised in the cycle its
-  status bit is cleared, a counter increment in the cycle of COUNTER_CLEAR,
-  and a host read of a word that a commit writes. The model masks the outcome
-  of the last, which the specification leaves free.
-- That a non-effective line contributes nothing is checked by the scoreboard's
-  bit-exact comparison, not by a port assertion, because the port checker
-  holds no model of the arithmetic.
-- The flight check counts a host read of a tone's feedforward words as a
-  feedforward read, so host reads under traffic can end a tone's flight early
-  in the testbench. This weakens the write check in host_read and never fails
-  it.
+- That a non-effective line adds nothing to the feedforward sums is checked by
+  the scoreboard's bit-exact comparison, not by an assertion, because no unit
+  port shows the feedforward's pair gating. Its part in the feedback rows is
+  checked by the feedback checker's assertions.
+- The scoreboard fixes the set of a held first beat at the tone's header read
+  or at the next accepted data beat, while the design fixes it at admission.
+  A packet for that tone that ends between the two would be expected with its
+  new set. held_restart ends the packet while the beat is still held.
+- The port checker resolves the tag of every waiting tone of one tone number
+  at the first header read of that number. Two such tones take the same tag,
+  which is wrong only if a commit of that tone falls between their reads.
 - FF_BUSY_COUNT, FB_BUSY_COUNT and CYCLE_COUNT are measured, not predicted by
   the model, because the specification does not fix them cycle by cycle.
 - The simulated accuracy run covers 64 tones spread over the band, eight
@@ -689,5 +867,5 @@ this document.
   pair's residual is summed over eight symbols only, so the per-pair excess
   is noisy, and the 95th percentile of seed 2 lies 0.004 dB under the limit.
   The full-load run uses one seed.
-- The deliberate test bugs of Section 5 were run once by hand and are not part
+- The deliberate test bugs of Section 6 were run once by hand and are not part
   of the test target.
