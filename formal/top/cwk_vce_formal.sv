@@ -920,7 +920,7 @@ module cwk_vce_formal
       assert (!u_dut.u_updater.u_fold.valid_s2);
       assert (!u_dut.u_updater.u_fold.valid_s3);
       assert (u_dut.u_updater.u_fold.valid_mul == '0);
-      assert (!u_dut.u_updater.u_fold.valid_s6);
+      assert (!u_dut.u_updater.u_fold.valid_s7);
       assert (!upd_capture || !upd_active);
       assert (!upd_setup || upd_active);
       assert (!upd_run || upd_active);
