@@ -17,11 +17,11 @@ coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 287-331
 // reach the line controller (checker assertion a_cmd_op_known), so the
 // default item of the command check cannot be reached.
 // text: default:              return 1'b1;
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 242
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 253
 
 // Same reason for the default item of the pending-operation update.
 // text: default: begin
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 313-314
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 324-325
 
 // The host access state is reset to IDLE and only loaded with its three
 // named states, so the default item of its update cannot be reached.
