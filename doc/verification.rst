@@ -659,8 +659,9 @@ nothing else running, on 8 cores and on two of them.
                          harness and two of
                          the coverage
                          exclusions
-   2 (taskset 0,1)       final                 not yet     nothing
-                                               measured
+   2 (taskset 0,1)       final                 over        nothing
+                                               4,700 s,
+                                               not ended
    ====================  ====================  ==========  =====================================
 
 In the 8-core run of the final tree ``make test`` ended with 207 passed and
@@ -672,6 +673,20 @@ and two coverage exclusions of the line controller pointed at lines that had
 moved, so the coverage report stopped after measuring. The canceller's
 testbench builds ended about 12 minutes into that run, and the last part
 was the mutant rows at 1,569 s.
+
+The 2-core run of the final tree (taskset -c 0,1, so make took two job
+slots) missed its aim. After 4,511 s every top-level and unit test, formal
+task and equivalence proof had ended, all as in the 8-core run, and 16 of the
+60 mutant rows had been killed. At 4,712 s it was still running the error
+former's rows, whose 16-line unit test took 446 s unmutated in the same run,
+and it was ended there, unfinished, so its whole time is not known. The
+testbench builds ended at about 600 s, the mutant rows' unmutated reference
+runs at about 1,200 s, and the canceller's top-level tests ran from about 3,300 s to
+4,500 s. From the 8-core run, where the 60 rows took about 7 minutes on eight
+cores, the rest would take roughly 25 more minutes on two, which puts the
+whole run near 100 minutes, inside the 120-minute landing limit but with
+little margin. This projection is reasoning from the two runs, not a
+measurement.
 
 In the 6-core run every part passed except ``make test``, which failed only on
 the 8-line sync_overrun run, listed as a known failure after that run began.
