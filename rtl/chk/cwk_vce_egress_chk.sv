@@ -112,7 +112,35 @@ module cwk_vce_egress_chk
     (EGR_CNT_W + 1)'(res_count) <= lanes_entries_q + (EGR_CNT_W + 1)'(1))
   else $error("result FIFO holds %0d records for %0d lanes entries", res_count, lanes_entries_q);
 
-  // A lanes entry at the head never waits forever for its result
+  // Entries of the youngest tone while its last group is still to come. They
+  // are the youngest entries of the order FIFO, so the head is one of them
+  // when the FIFO holds no other.
+  logic [EGR_CNT_W-1:0] open_entries_q;
+  logic                 push_opens;
+  logic                 push_extends;
+  logic                 head_open;
+  logic                 pop_open;
+
+  assign push_opens   = lanes_push && (ing_egr_entry.user.group == GROUP_W'(0));
+  assign push_extends = lanes_push && (ing_egr_entry.user.group != GROUP_W'(NUM_BEATS - 1));
+  assign head_open    = (open_entries_q != '0) && (order_count == open_entries_q);
+  assign pop_open     = order_pop && head_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_entries_q <= '0;
+    end else if (ing_egr_push) begin
+      open_entries_q <= !push_extends ? '0 :
+                        push_opens ? EGR_CNT_W'(1) :
+                        open_entries_q - EGR_CNT_W'(pop_open) + EGR_CNT_W'(1);
+    end else if (pop_open) begin
+      open_entries_q <= open_entries_q - EGR_CNT_W'(1);
+    end
+  end
+
+  // A lanes entry at the head never waits forever for its result. Cycles in
+  // which its tone still lacks beats are not counted, because the source may
+  // hold TVALID low between the beats of a tone for any time.
   logic [$clog2(WAIT_LIMIT+1)-1:0] wait_q;
   logic                            waiting;
 
@@ -123,7 +151,8 @@ module cwk_vce_egress_chk
       wait_q <= '0;
     end else if (!waiting) begin
       wait_q <= '0;
-    end else if (wait_q != WAIT_LIMIT[$clog2(WAIT_LIMIT+1)-1:0]) begin
+    end else if ((need_abort || !head_open)
+                 && (wait_q != WAIT_LIMIT[$clog2(WAIT_LIMIT+1)-1:0])) begin
       wait_q <= wait_q + 1'b1;
     end
   end
