@@ -204,7 +204,8 @@ buses and enables from registers.
 
 A tone takes W = G x (4G - 1) coefficient words (60 for 16 lines) at stride
 S = 2^ceil(log2 W) (64 for 16 lines). Word w of tone t is at address
-t x S + w, and the words w >= W of a tone are never accessed. Lane k's
+t x S + w. The lanes, the update pass and the zero fill never access the words
+w >= W of a tone, and a host access reaches them like any other word. Lane k's
 coefficient sits in bits [32k+31:32k] of a word, real part in the low half.
 
 Word w = b x (4G-1) + c holds the coefficients that the lanes apply in cycle c
@@ -863,6 +864,9 @@ The writes in the table below are refused with PSLVERR and change nothing.
 A raised count is pending from its write until the cycle after TONE_COUNT_CUR
 first shows it. The zero fill, a busy host access and the scale lock are
 judged in the access phase, the other checks on the value written.
+
+HOST_CMD accepts every coefficient address below MAX_TONES x S, including the
+words at or above W of a tone (Section 5.1).
 
 BUILD holds NUM_LINES in [4:0], MAX_TONES in [20:8], JOIN_EN in bit 24 and
 FEQ_TRACK_EN in bit 25.

@@ -81,7 +81,8 @@ module cwk_vce_coef_store_chk
   input logic                                flight_all_commit_burst,
   input logic                                flight_all_commit_last,
   input logic                                host_store_coef_wr_en,
-  input logic [ COEF_ADDR_W-1:0]             host_store_coef_wr_addr
+  input logic [ COEF_ADDR_W-1:0]             host_store_coef_wr_addr,
+  input logic                                fill_coef_wr_en
 );
 
   default clocking cb @(posedge clk);
@@ -317,12 +318,14 @@ module cwk_vce_coef_store_chk
   a_tap_writers_apart :
   assert property (!(ef_store_wr_en && upd_store_tap_wr_en));
 
+  // A host write may reach the words at or above W of a tone, which no lane
+  // or pass touches. The zero fill writes only the words below W.
   a_other_write_free_slot :
   assert property (
     host_store_coef_wr_en |-> !upd_store_coef_wr_en && !host_tone_locked
-                              && (coef_word(
+                              && (!fill_coef_wr_en || (coef_word(
       host_store_coef_wr_addr
-  ) < LANE_CYCLE_W'(COEF_WORDS)));
+  ) < LANE_CYCLE_W'(COEF_WORDS))));
 
   // ==========================================================================
   // Host access
@@ -480,5 +483,6 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .flight_all_commit_burst  (flight_all_commit_burst),
   .flight_all_commit_last   (flight_all_commit_last),
   .host_store_coef_wr_en    (host_store_coef_wr_en),
-  .host_store_coef_wr_addr  (host_store_coef_wr_addr)
+  .host_store_coef_wr_addr  (host_store_coef_wr_addr),
+  .fill_coef_wr_en          (u_host.fill_go)
 );
