@@ -260,9 +260,11 @@ order given below.
 After every tone the canceller leaves one cycle free on the coefficient read
 port, so the host and the update pass are served even when the source never
 pauses. The canceller therefore takes at most W consecutive cycles of the
-coefficient read port. A host access takes its slot in the first cycle in
-which no client ahead of it takes the port and none of the holds of Section
-9.6 applies.
+coefficient read port. A host read that takes the free cycle after a tone
+makes a waiting pass read wait for the next tone as well, so a pass read
+request waits at most 2W + 1 cycles. A host access takes its slot in the first
+cycle in which no client ahead of it takes the port and none of the holds of
+Section 9.6 applies.
 
 6 Framing Errors and Bypass
 ===========================
@@ -932,15 +934,16 @@ that the running pass has read and not yet committed, waits until the tone
 leaves flight and its commit ends, so the host value is the one that stays.
 The write also waits while the pass requests a read of a coefficient word of
 its tone, and in the cycle after such a request, because a tone counts as read
-only from the cycle after its first read is granted. The request waits only
-for the canceller's reads, which take at most W consecutive cycles (Section
-5.3), so this hold lasts at most W + 1 cycles at a time. A host write to a tap
-word of region 0 likewise waits while its tone is in flight or has a pending
-commit, and, with FEQ tracking, while a pass runs that has not yet committed
-the tone and the tone lies less than three tones past the last tone whose
-first coefficient read the pass has been granted. The pass reads a tone's taps
-at most two tones ahead of its coefficient words, so this window holds every
-tone whose taps it has read.
+only from the cycle after its first read is granted. While a host write is
+busy no host read takes a slot, so the request waits only for the canceller's
+reads, which take at most W consecutive cycles (Section 5.3), and this hold
+lasts at most W + 1 cycles at a time. A host write to a tap word of region 0
+likewise waits while its tone is in flight or has a pending commit, and, with
+FEQ tracking, while a pass runs that has not yet committed the tone and the
+tone lies less than three tones past the last tone whose first coefficient
+read the pass has been granted. The pass reads a tone's taps at most two tones
+ahead of its coefficient words, so this window holds every tone whose taps it
+has read.
 
 A host access waits for nothing else. It takes its RAM slot in the first cycle
 in which none of these holds applies and no client ahead of it takes the port

@@ -59,6 +59,9 @@ module cwk_vce_formal
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
+  // A pass read waits for at most W canceller reads, a host read in the free
+  // cycle after them and W more canceller reads.
+  localparam int PASS_READ_WAIT = 2 * COEF_WORDS + 1;
   localparam int WAIT_W = 8;
 
   // ==========================================================================
@@ -1202,7 +1205,7 @@ module cwk_vce_formal
       assert (host_free_q == '0);
       assert (!host_done || (host_gone_q && (host_since_go_q == host_latency)));
       assert (!host_gone_q || (host_since_go_q <= host_latency));
-      assert (!(host_busy_q && host_write_q) || (upd_read_wait_q <= WAIT_W'(COEF_WORDS)));
+      assert (upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
 `endif
     end
   end

@@ -89,6 +89,9 @@ module cwk_vce_formal_sva
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
+  // A pass read waits for at most W canceller reads, a host read in the free
+  // cycle after them and W more canceller reads.
+  localparam int PASS_READ_WAIT = 2 * COEF_WORDS + 1;
   localparam int HOST_WATCHDOG = 16384;
   localparam int WAIT_W = PROOF_SIZE ? 8 : 16;
 
@@ -495,7 +498,7 @@ module cwk_vce_formal_sva
 
   a_progress_host_pass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_busy_q && host_write_q |-> upd_read_wait_q <= WAIT_W'(COEF_WORDS));
+    upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
 
   a_progress_host_watchdog :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= 16'(HOST_WATCHDOG));
