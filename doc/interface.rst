@@ -945,12 +945,14 @@ read the pass has been granted. The pass reads a tone's taps at most two tones
 ahead of its coefficient words, so this window holds every tone whose taps it
 has read.
 
-A host access waits for nothing else. It takes its RAM slot in the first cycle
-in which none of these holds applies and no client ahead of it takes the port
-(Section 5.3). A write is presented at the RAM port in the cycle after its
-slot and completes in that cycle. A read presents its address in the cycle
-after its slot and completes in the cycle after its data returns, four cycles
-after the slot.
+A host coefficient write also gives way to every write of a zero fill (Section
+11), which writes W words for each added tone, so it can wait for up to
+MAX_TONES x W fill writes. A host access waits for nothing else. It takes its
+RAM slot in the first cycle in which none of these holds applies and no client
+ahead of it takes the port (Section 5.3). A write is presented at the RAM port
+in the cycle after its slot and completes in that cycle. A read presents its
+address in the cycle after its slot and completes in the cycle after its data
+returns, four cycles after the slot.
 
 Every beat of a tone that is
 in flight at the HOST_CMD access phase therefore uses the old word, and every

@@ -92,6 +92,9 @@ module cwk_vce_formal_sva
   // A pass read waits for at most W canceller reads, a host read in the free
   // cycle after them and W more canceller reads.
   localparam int PASS_READ_WAIT = 2 * COEF_WORDS + 1;
+  // The zero fill goes ahead of a host write for up to W writes a tone.
+  localparam int HOST_FILL_MAX = MAX_TONES * COEF_WORDS;
+  localparam int HOST_FILL_W = $clog2(HOST_FILL_MAX + 2);
   localparam int HOST_WATCHDOG = 16384;
   localparam int WAIT_W = PROOF_SIZE ? 8 : 16;
 
@@ -332,10 +335,11 @@ module cwk_vce_formal_sva
   // ==========================================================================
   // Progress
   // ==========================================================================
-  logic              host_busy_q;
-  logic [WAIT_W-1:0] commit_wait_q;
-  logic [WAIT_W-1:0] host_free_q;
-  logic [      15:0] host_wait_q;
+  logic                   host_busy_q;
+  logic [     WAIT_W-1:0] commit_wait_q;
+  logic [     WAIT_W-1:0] host_free_q;
+  logic [           15:0] host_wait_q;
+  logic [HOST_FILL_W-1:0] host_fill_q;
 
   // host access fields at the request
   logic              host_write_q;
@@ -460,6 +464,7 @@ module cwk_vce_formal_sva
       commit_wait_q   <= '0;
       host_free_q     <= '0;
       host_wait_q     <= '0;
+      host_fill_q     <= '0;
       upd_read_wait_q <= '0;
     end else begin
       commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
@@ -479,8 +484,15 @@ module cwk_vce_formal_sva
                    && !host_may_wait && (host_free_q != '1)) begin
         host_free_q <= host_free_q + WAIT_W'(1);
       end
-      host_wait_q <= (host_busy_q && !store_reg_host_done && (host_wait_q != '1)) ?
-          host_wait_q + 16'd1 : '0;
+      // fill writes ahead of the access are counted apart from other waits
+      if (!host_busy_q || store_reg_host_done) begin
+        host_wait_q <= '0;
+        host_fill_q <= '0;
+      end else if (fill_coef_wr_en) begin
+        if (host_fill_q != '1) host_fill_q <= host_fill_q + HOST_FILL_W'(1);
+      end else if (host_wait_q != '1) begin
+        host_wait_q <= host_wait_q + 16'd1;
+      end
     end
   end
 
@@ -501,7 +513,8 @@ module cwk_vce_formal_sva
     upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
 
   a_progress_host_watchdog :
-  assert property (@(posedge clk) disable iff (!rst_n) host_wait_q <= 16'(HOST_WATCHDOG));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (host_wait_q <= 16'(HOST_WATCHDOG)) && (host_fill_q <= HOST_FILL_W'(HOST_FILL_MAX)));
 
   // No verdict while a pass runs or in the cycle it ends, because a sync
   // symbol whose first result meets a running pass overruns and sends none.
