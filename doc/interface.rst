@@ -33,6 +33,10 @@ The FEQ is applied before the canceller:
    e_i = y_i - p_i                                 error on sync symbols
    C_ij <- C_ij - mu_i e_i conj(p_j)               sign-LMS on pilot signs
 
+This is the transfer function of an FEQ on the canceller's output with
+coefficients C'_ij = C_ij F_j / F_i. The pilot-sign update descends for every
+pair only in this order.
+
 1.1 Build Options
 -----------------
 
@@ -287,10 +291,11 @@ starts an update pass.
 
 A symbol ends at a beat with TLAST, or just before a beat of tone 0 and group 0
 whose symbol index differs from the current symbol's, which then starts the
-next symbol. A symbol whose first beat is not tone 0, group 0 is malformed from
-its first beat. So a missing beat, an extra beat, an early or missing TLAST, a
-wrong tone or group, a changed mask or index, or a false sync flag never
-misaligns later symbols.
+next symbol. A symbol cut short this way is malformed, and the beats of its
+tone in progress leave bypassed. A symbol whose first beat is not tone 0,
+group 0 is malformed from its first beat. So a missing beat, an extra beat, an
+early or missing TLAST, a wrong tone or group, a changed mask or index, or a
+false sync flag never misaligns later symbols.
 
 Symbol indices need not be consecutive. The tone count N and the FEQ enable
 in force are latched at each symbol boundary.
@@ -347,7 +352,8 @@ is not a command and raises no event.
 
 JOIN is refused while FEQ_EN is 0. JOIN and REJOIN are refused while a join
 batch runs, and for a line that waits for its fold or is being folded (Section
-8.8). Join batches and row clears are specified in Section 7.4 and the
+8.8). These refusals apply also to a command that names no line. Join
+batches and row clears are specified in Section 7.4 and the
 joining estimator in Section 8.7. A JOINING line that receives LEAVE goes to
 IDLE instead (Section 7.4).
 
@@ -358,8 +364,8 @@ When the robustness monitor finds that a line has left in disorder, an ACTIVE
 line goes to FROZEN in the next cycle and raises LEAVE_DISORDER. Its
 coefficients and its mask bit are kept, and it stays in the effective set
 until the next symbol boundary. A finding in the cycle of a symbol boundary
-takes effect before that boundary forms its effective set. A finding for a line
-that is not ACTIVE changes nothing. An operation pending for the line still
+takes effect before that boundary forms its effective set. A finding for an
+IDLE or FROZEN line changes nothing. An operation pending for the line still
 acts at the boundary, so a pending LEAVE leaves it FROZEN and a pending MASK
 sets its mask bit.
 
@@ -482,7 +488,9 @@ by cycle a ends later, so the symbol overruns. The outcome therefore follows
 from the two port events and the verdicts, and no register needs to be read.
 
 An overrun symbol raises the SYNC_OVERRUN event once and is counted, none of
-its errors are stored, and it starts no pass. Its sums are still formed, so
+its errors are stored, and it starts no pass. SYNC_OVERRUN is raised when the
+symbol's first tone, cancelled or abandoned, leaves the lanes, or at the
+symbol's end if no tone entered the lanes. Its sums are still formed, so
 its power still updates P_i. Because the errors of a symbol that does not
 overrun are written only after every earlier pass has ended, a pass always
 reads the errors of the one sync symbol that started it.
@@ -578,7 +586,8 @@ symbol uses P_i as updated by that symbol.
 On every symbol, malformed or not, the monitor counts for each line the
 cancelled tones whose output power yr^2 + yi^2 is below COLLAPSE_THRESH,
 compared as unsigned 32-bit values. Effective lines are counted on every
-symbol, joining lines on sync symbols only, and other lines never. When the
+symbol, the lines of the joining set on sync symbols only, and other lines
+never. When the
 count of a line reaches a quarter of the symbol's tone count N, that is
 4 x count >= N with N as latched at the symbol boundary, the line has left in
 disorder (Section 7.3). This is found once per line and symbol, always before
@@ -612,8 +621,9 @@ lead(P) is the position of the highest set bit of P, and 0 for P = 0. Every
 other entry is written back unchanged. The pass ends after its last tone is
 committed.
 
-STEP_EXP, BATCH_SHIFT, LEAK_SHIFT and CLIP_TRACK are sampled when a pass
-starts and hold for the whole pass. The group scales are read tone by tone.
+STEP_EXP, BATCH_SHIFT, LEAK_SHIFT, CLIP_TRACK and PILOT_SHIFT are sampled
+when a pass starts and hold for the whole pass. The group scales are read
+tone by tone.
 
 8.5 Epochs and Atomic Commit
 ----------------------------
@@ -628,8 +638,9 @@ coefficients from one epoch.
 
 A tone's epoch tag is fixed when its first beat passes the checks. While pass
 E+1 runs, the tag is E+1 if the tone has already been committed in this pass
-and E otherwise. Bypassed beats carry the value of E when they pass the
-checks.
+and E otherwise. Beats of a tone that a later error aborts leave bypassed with
+the tone's tag. Beats bypassed at the checks carry the value of E when they
+pass the checks.
 
 8.6 FEQ Tracking
 ----------------
@@ -818,7 +829,7 @@ read-only, WO write-only and W1C write-one-to-clear.
    0x0A4    MALFORMED_COUNT   RO      0               Malformed symbols
    0x0A8    OVERRUN_COUNT     RO      0               Sync overruns
    0x0AC    PASS_COUNT        RO      0               Finished update passes
-   0x0B0    LANE_BUSY_COUNT   RO      0               Cycles in which the lanes apply pairs
+   0x0B0    LANE_BUSY_COUNT   RO      0               Cycles in which the lanes take a coefficient word: 4G - 1 for every beat that enters the lanes, effective pairs or not, and for an abandoned tone the words read before it was abandoned
    0x0B4    CYCLE_COUNT       RO      0               Cycles since reset or clear
    0x0B8    SAT_COUNT         RO      0               Saturated output samples
    0x0BC    EPOCH             RO      0               [7:0] epoch counter E
@@ -949,16 +960,18 @@ A host coefficient write also gives way to every write of a zero fill (Section
 11), which writes W words for each added tone, so it can wait for up to
 MAX_TONES x W fill writes. A host access waits for nothing else. It takes its
 RAM slot in the first cycle in which none of these holds applies and no client
-ahead of it takes the port (Section 5.3). A write is presented at the RAM port
-in the cycle after its slot and completes in that cycle. A read presents its
+ahead of it takes the port (Section 5.3). The slot is never earlier than the
+second cycle after the HOST_CMD access phase. A write is presented at the RAM
+port in the cycle after its slot and completes in that cycle. A read presents its
 address in the cycle after its slot and completes in the cycle after its data
 returns, four cycles after the slot.
 
-Every beat of a tone that is
-in flight at the HOST_CMD access phase therefore uses the old word, and every
-tone whose first beat is accepted after that access phase uses the new one.
-The outcome is free for a tone accepted earlier that is not yet in flight,
-and for a tone that enters flight while the write waits for a commit.
+Every beat of a tone that is in flight at the HOST_CMD access phase therefore
+uses the old word, and every tone whose first beat is accepted two or more
+cycles after that access phase uses the new one. The outcome is free for a
+tone accepted earlier that is not yet in flight, for a tone accepted in the
+cycle after the access phase, and for a tone that enters flight while the
+write waits for a commit.
 
 10 Requests That Meet
 =====================
@@ -1000,6 +1013,7 @@ TONE_COUNT takes effect at a symbol boundary. When it rises, the block first
 zeroes the coefficient words of the added tones, with the ZERO_FILL status bit
 (STATUS bit 0) set, and the new count applies from the first symbol boundary
 after that. TONE_COUNT_CUR shows the count that the next boundary will apply.
+It shows a raised count from the cycle of the fill's last coefficient write.
 Software loads the added tones' taps before it raises the count.
 
 12 Reset
@@ -1007,7 +1021,9 @@ Software loads the added tones' taps before it raises the count.
 
 The block has one clock domain. While ``rst_n`` is low, and for the cycles the
 internal reset synchronizer takes after its release, ``s_axis_tready``,
-``m_axis_tvalid``, ``pready``, ``irq`` and every RAM enable are low. Reset
+``m_axis_tvalid``, ``pready``, ``irq`` and every RAM enable are low. The
+synchronizer releases at the second rising edge of ``clk`` after ``rst_n``
+rises. Reset
 returns every line to IDLE, clears the masks, disables the FEQ, clears the
 epoch counter, the counters, the statistics and the events, drops any pass,
 pending command or host access, and returns every register to its reset value.
