@@ -309,8 +309,9 @@ admitted until the cycle the feedforward issues its last read, or until it is
 aborted (Section 7). A commit of tone t starts only in a cycle in which tone t
 is not in flight. A packet is pending from the cycle after its last beat is
 accepted until its commit ends. While a packet for tone t is pending, the first
-beat of tone t is not accepted. A later packet waits behind a pending one, so a
-tone in flight can delay the commits of other tones.
+beat of tone t is not admitted, and is accepted only into the holding entry. A
+later packet waits behind a pending one, so a tone in flight can delay the
+commits of other tones.
 
 Every tone of every symbol is therefore computed with one whole coefficient
 set, the one last committed before the tone was admitted, and the words of
@@ -363,8 +364,8 @@ tone: a feedback context, a v buffer and an egress credit are free, at most
 one tone waits for the feedforward, no packet for the tone is pending, and the
 identity fill has ended. A tone's first beat is admitted in the cycle it is
 accepted, with one exception: a beat of tone 0, group 0 with a new symbol index
-that arrives while a tone of the current symbol is open is accepted into a
-one-beat holding entry, and is admitted from there once the open tone has been
+that arrives before the current symbol has ended is accepted into a one-beat
+holding entry, and is admitted from there once the open tone has been
 aborted and the conditions above hold. No other beat is accepted while the
 entry is taken. Other beats are accepted when the egress order FIFO has room,
 at up to one beat a cycle. Output beats wait for ``m_axis_tready`` without
@@ -388,7 +389,8 @@ are low. After that the APB slave works at once, and the block writes the
 identity set (order 0 to 15, zero B and P, tag 0, zero scales, the tone's number
 in the tone field) to every tone of both RAMs, which takes MAX_TONES x max(WB, WP)
 cycles (122,880 for the default build). Both stream slaves stay not ready until
-the fill ends, which raises FILL_DONE.
+the fill ends, which raises FILL_DONE. The fill ends in the cycle of its last
+RAM write, in which ``s_coef_tready`` can rise.
 
 Reset drops any staged packet, any beat and tone inside the block and any host
 access, clears the counters and events, and returns every register to its
@@ -483,9 +485,9 @@ completes, then done, which stays set until the next HOST_CMD. The word is then
 in HOST_RDATA0 to HOST_RDATA3. Completion raises HOST_DONE. HOST_CMD is refused
 while a read is busy and for an address at or above MAX_TONES x SB words of the
 feedback RAM or MAX_TONES x SP words of the feedforward RAM. The read uses a
-cycle in which the datapath does not read that RAM. A read of a word that a
-commit writes at about the same time returns the old or the new word; the
-order is free.
+cycle in which the datapath does not read that RAM. A read completes in the
+cycle after its data returns. A read of a word that a commit writes at about
+the same time returns the old or the new word; the order is free.
 
 11 Requests That Meet
 =====================
