@@ -971,7 +971,7 @@ uses the old word, and every tone whose first beat is accepted two or more
 cycles after that access phase uses the new one. The outcome is free for a
 tone accepted earlier that is not yet in flight, for a tone accepted in the
 cycle after the access phase, and for a tone that enters flight while the
-write waits for a commit.
+write waits for a commit or for the zero fill.
 
 10 Requests That Meet
 =====================
