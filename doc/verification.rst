@@ -370,12 +370,13 @@ with a pending commit, its tone read and not yet committed, the pass
 requesting a read of its tone and the cycle after, and for a region 0 tap
 write with FEQ tracking the window of tones the pass may have read. No slack
 cycle is allowed. The access must then complete exactly 1 cycle (write) or 4
-cycles (read) after its slot, and while a host write waits the pass's
-coefficient read request may wait at most W cycles. The top-level tests
-assert the same properties (``a_progress_host``,
-``a_progress_host_latency``, ``a_progress_host_pass_read``), and a watchdog of
-16,384 cycles catches a host access that never ends. host_bmc passed to depth
-42 in 179 seconds at a load average near 20
+cycles (read) after its slot, and the pass's coefficient read request may
+wait at most 2W + 1 cycles, which a host read in the free cycle after a tone
+can cause. The top-level tests assert the same properties
+(``a_progress_host``, ``a_progress_host_latency``,
+``a_progress_host_pass_read``), and a watchdog catches a host access that
+never ends: at most MAX_TONES x W zero-fill writes ahead of it and 16,384
+other cycles. host_bmc passed to depth 42 in 39 seconds
 (``make -f formal/top/formal.mk formal-top-host_bmc``). The deliberate test
 fault of the store that also holds a coefficient write for the whole pass,
 applied to a copy outside the product, failed the earlier form of host_bmc at
