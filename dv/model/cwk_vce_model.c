@@ -445,6 +445,8 @@ void cwk_core_reset(void) {
   cwk_m.fold_set = 0;
   cwk_m.fold_line = -1;
   cwk_m.fold_active = 0;
+  cwk_m.fold_taken = 0;
+  cwk_m.fold_taken_until = INT64_MIN / 2;
 
   /* epochs, passes and confirmations */
   cwk_m.epoch = 0;

@@ -33,6 +33,10 @@ extern "C" {
    CMD_ERROR, whose bit a read set up in the next cycle returns */
 #define CWK_CMD_ERROR_RAISE 2
 
+/* Cycles after a fold boundary in which the fold can still be starting, so
+   LINE_FOLD may still show the line it takes */
+#define CWK_FOLD_START_WINDOW 5
+
 /* Cycles after a pass's last commit write in which EPOCH, PASS_COUNT, the
    pass status bit and the EPOCH event are not checked, because the interface
    specification does not place the counter step to the cycle */
@@ -251,6 +255,9 @@ typedef struct {
   uint16_t fold_set;
   int      fold_line;          /* line the pending pass folds, -1 if none */
   uint16_t fold_active;        /* set A latched by that pass */
+  uint16_t fold_taken;         /* line the last fold boundary took */
+  unsigned fold_taken_sym;     /* serial of that boundary's symbol */
+  int64_t  fold_taken_until;   /* last cycle LINE_FOLD may still show it */
 
   /* epochs and passes */
   int epoch;                   /* unbounded */
@@ -393,6 +400,7 @@ int  cwk_cancel_beat(const cwk_rec_t *rec, int epoch, int32_t *y_re,
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted);
 void cwk_pass_start(cwk_sym_t *sym, uint16_t accepted);
 void cwk_fold_boundary(cwk_sym_t *sym);
+void cwk_fold_egress(unsigned serial);
 void cwk_line_frozen(int line);
 void cwk_lfsr_pilot(uint32_t *state, int *q_re, int *q_im);
 

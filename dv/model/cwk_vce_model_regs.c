@@ -786,6 +786,9 @@ int cwk_core_apb_read(uint32_t addr, uint32_t *data, uint32_t *mask) {
     case CWK_VCE_LINE_FOLD:
       value = cwk_m.fold_set;
       *mask &= ~(uint32_t)cwk_m.collapse_pending;
+      if (cwk_m.clocked && cwk_m.cycle <= cwk_m.fold_taken_until) {
+        *mask &= ~(uint32_t)cwk_m.fold_taken;
+      }
       break;
     case CWK_VCE_EVENT_STATUS:
       value = cwk_m.event_status;

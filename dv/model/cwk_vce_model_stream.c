@@ -647,6 +647,7 @@ int cwk_core_pop(int epoch_seen, uint32_t *data, uint32_t *tuser,
   }
 
   cwk_host_release(rec.seq);
+  cwk_fold_egress(rec.sym);
 
   tuser[0] = rec.tuser[0];
   tuser[1] = (rec.tuser[1] & 0x3FFFu) | ((uint32_t)rec.bypass << 14) |

@@ -531,15 +531,21 @@ static void cwk_feq_track(const cwk_sym_t *sym, uint32_t *taps, int tone,
  * Update pass
  * ============================================================================ */
 
-static int cwk_lines_joining(void) {
+/* Lines JOINING now, which at a pass start is the end of its sync symbol */
+static uint16_t cwk_joining_now(void) {
+  uint16_t lines = 0;
   int line;
 
   for (line = 0; line < cwk_m.num_lines; line++) {
     if (cwk_m.line_state[line] == CWK_VCE_LINE_JOINING) {
-      return 1;
+      lines |= (uint16_t)(1u << line);
     }
   }
-  return 0;
+  return lines;
+}
+
+static int cwk_lines_joining(void) {
+  return cwk_joining_now() != 0;
 }
 
 void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
@@ -560,8 +566,12 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
     return;
   }
 
-  /* rows of the joining estimator, and whether the batch completes */
+  /* rows of the joining estimator, and whether the batch completes. A line
+     JOINING at the end of the sync symbol but left out of its line-valid
+     mask keeps the batch running too. */
   if (cwk_m.join_en && sym->batch && !sym->malformed && cwk_lines_joining()) {
+    uint16_t needed = (uint16_t)(rows | cwk_joining_now());
+
     completes = 1;
     for (i = 0; i < cwk_m.num_lines; i++) {
       uint16_t record = cwk_m.join_record[i];
@@ -573,7 +583,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
           completing |= (uint16_t)(1u << i);
         }
       }
-      if ((rows & (1u << i)) && record != 0xFFFFu) {
+      if ((needed & (1u << i)) && record != 0xFFFFu) {
         completes = 0;
       }
     }
@@ -727,8 +737,28 @@ static int cwk_fold_boundary_index(int symbol) {
   return offset != 0 && offset % 8 == 0;
 }
 
+/* The line a fold boundary takes leaves LINE_FOLD up to a few cycles after
+   the boundary, which lies after the first beat's acceptance and before its
+   egress. Its bit is left unchecked from the acceptance to a few cycles
+   after that egress. */
+static void cwk_fold_taken(const cwk_sym_t *sym, int fold) {
+  cwk_m.fold_taken = (uint16_t)(1u << fold);
+  cwk_m.fold_taken_sym = sym->serial;
+  cwk_m.fold_taken_until = INT64_MAX;
+}
+
+void cwk_fold_egress(unsigned serial) {
+  if (cwk_m.fold_taken != 0 && cwk_m.fold_taken_sym == serial &&
+      cwk_m.fold_taken_until == INT64_MAX) {
+    cwk_m.fold_taken_until = cwk_m.cycle + CWK_FOLD_START_WINDOW + 1;
+  }
+}
+
 /* At a fold boundary, after its operations: the fold pass of the lowest line
-   of the fold set, when no pass runs */
+   of the fold set, unless a pass that comes before the symbol is still to
+   end at the first beat's acceptance. A sync symbol's verdict is formed at
+   its last beat, so a pass it starts is pending by then, and one that starts
+   no pass does not hold the fold. */
 void cwk_fold_boundary(cwk_sym_t *sym) {
   uint16_t active = 0;
   cwk_image_t *image;
@@ -752,6 +782,7 @@ void cwk_fold_boundary(cwk_sym_t *sym) {
   }
 
   /* fewer than two lines left: nothing to fold */
+  cwk_fold_taken(sym, fold);
   if (cwk_line_count(active) < 2) {
     cwk_m.fold_set &= (uint16_t)~(1u << fold);
     return;
