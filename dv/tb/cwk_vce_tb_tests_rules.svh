@@ -20,6 +20,10 @@ localparam int RULES_FILL_FROM = 4;
 localparam int RULES_FILL_TO = 300;
 localparam int RULES_FILL_TONE = 1000;
 
+// An 8-tone pass or fold ends within a few thousand cycles on an idle
+// block, so a pass the design dropped is reported soon.
+localparam int RULES_PASS_BOUND = 50_000;
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -115,7 +119,7 @@ task automatic test_fold_after_sync();
   send_symbol(72, RULES_TONES, ALL_LINES, DATA_RANDOM);
   wait_traffic();
   if (rules_model_fold_line() >= 0) fail("the model folds at the boundary right behind the sync");
-  wait_pass_done(PASS_BOUND);
+  wait_pass_done(RULES_PASS_BOUND);
   repeat (COVER_SETTLE) @(posedge tb.clk);
   rules_expect_count(REG_PASS_COUNT, 1, "sync symbol 64");
   rules_expect_fold(1'b1, "boundary of symbol 72");
@@ -128,7 +132,7 @@ task automatic test_fold_after_sync();
   send_symbol(73, RULES_TONES, ALL_LINES, DATA_RANDOM);
   send_symbol(88, RULES_TONES, ALL_LINES, DATA_RANDOM);
   wait_traffic();
-  wait_pass_done(PASS_BOUND);
+  wait_pass_done(RULES_PASS_BOUND);
   if (cwk_model_epoch() != 2) fail("the model started no fold at the boundary of symbol 88");
   repeat (COVER_SETTLE) @(posedge tb.clk);
   rules_expect_count(REG_PASS_COUNT, 2, "fold boundary 88");
@@ -147,7 +151,8 @@ endtask
 // Each trial brings line 0 back, sends a sync symbol with every line
 // effective, then LEAVE, and a sync symbol that is the first seeding row of
 // the new set, so no row is accepted. The fold boundary follows it after 0 to
-// 40 idle cycles, and the fold starts as the model says.
+// 40 idle cycles. The verdict starts no pass, so the fold starts at that
+// boundary.
 task automatic test_fold_after_seed_row();
   /*verilator no_inline_task*/
   int unsigned base;
@@ -176,11 +181,13 @@ task automatic test_fold_after_seed_row();
     end
     send_symbol(base + 40, RULES_TONES, ALL_LINES, DATA_RANDOM);
     wait_traffic();
-    wait_pass_done(PASS_BOUND);
+    wait_pass_done(RULES_PASS_BOUND);
     repeat (COVER_SETTLE) @(posedge tb.clk);
 
     reg_read(REG_PASS_COUNT, passes);
-    rules_expect_fold(cover2_model_fold_set() != 0, $sformatf("gap %0d", gap));
+    if (passes != gap + 1) fail($sformatf("gap %0d: PASS_COUNT %0d, %0d expected", gap, passes,
+                                          gap + 1));
+    rules_expect_fold(1'b0, $sformatf("gap %0d", gap));
     if (cwk_model_epoch() != epoch_before + 1) begin
       fail($sformatf("gap %0d: the model ran %0d passes", gap, cwk_model_epoch() - epoch_before));
     end
@@ -230,7 +237,7 @@ task automatic test_join_clear_incomplete();
     send_data_symbols(1, RULES_JOIN_TONES, ALL_LINES, DATA_SMALL);
     send_symbol(sync_symbol(), RULES_JOIN_TONES, ALL_LINES, DATA_PILOT);
     wait_traffic();
-    wait_pass_done(PASS_BOUND);
+    wait_pass_done(RULES_PASS_BOUND);
   end
   record = case_model_record(RULES_STAYER);
   $display("record of line %0d after %0d sync symbols: 0x%04h", RULES_STAYER, RULES_JOIN_SYNCS,
@@ -249,7 +256,7 @@ task automatic test_join_clear_incomplete();
   epoch_before = cwk_model_epoch();
   send_symbol(sync_symbol(), RULES_JOIN_TONES, RULES_CLEAR_VALID, DATA_PILOT);
   wait_traffic();
-  wait_pass_done(PASS_BOUND);
+  wait_pass_done(RULES_PASS_BOUND);
   if (cwk_model_epoch() != epoch_before + 1) fail("the model ran no clearing pass");
   send_data_symbols(1, RULES_JOIN_TONES, ALL_LINES, DATA_SMALL);
   wait_traffic();
@@ -265,7 +272,7 @@ task automatic test_join_clear_incomplete();
     send_data_symbols(1, RULES_JOIN_TONES, ALL_LINES, DATA_SMALL);
     send_symbol(sync_symbol(), RULES_JOIN_TONES, ALL_LINES, DATA_PILOT);
     wait_traffic();
-    wait_pass_done(PASS_BOUND);
+    wait_pass_done(RULES_PASS_BOUND);
     syncs++;
     send_data_symbols(1, RULES_JOIN_TONES, ALL_LINES, DATA_SMALL);
     wait_traffic();
@@ -391,7 +398,7 @@ task automatic test_host_high_words();
   host_write(MODEL_RAM_COEF, address, written[address]);
   host_read(MODEL_RAM_COEF, address, word);
   wait_traffic();
-  wait_pass_done(PASS_BOUND);
+  wait_pass_done(RULES_PASS_BOUND);
   if (cwk_model_epoch() == 0) fail("no pass ran");
 
   foreach (written[a]) begin
@@ -471,7 +478,7 @@ task automatic test_host_read_write_pass();
   cwk_model_ram_read(MODEL_RAM_COEF, int'(read_address), model_word);
   if (word !== model_word) fail($sformatf("host read %032h, model %032h", word, model_word));
   wait_traffic();
-  wait_pass_done(PASS_BOUND);
+  wait_pass_done(RULES_PASS_BOUND);
   if (cwk_model_epoch() != 1) fail($sformatf("%0d passes ran, 1 expected", cwk_model_epoch()));
   if (tb.u_coef_ram.peek(write_address) !== expected) fail("word 0 of tone 4 lost the host word");
   check_coef_image(tones);
@@ -544,6 +551,7 @@ task automatic test_host_write_long_fill();
   else if (host_cycle <= fill_last) fail("the host write went ahead of the zero fill");
   if (tb.u_coef_ram.peek(address) !== word) fail("tone 1000 does not hold the host word");
   rules_check_words(RULES_FILL_TONE, 1, 0, COEF_STRIDE - 1);
+  rules_check_words(0, RULES_FILL_TO, COEF_WORDS, COEF_STRIDE - 1);
   check_coef_image(RULES_FILL_TO);
   send_data_symbols(1, RULES_FILL_TO, ALL_LINES, DATA_SMALL);
   wait_traffic();
