@@ -22,6 +22,7 @@ static int pattern[JOIN_LINES][16];
 static int fixed_re[JOIN_LINES];
 static int fixed_im[JOIN_LINES];
 static unsigned silent_lines;
+static unsigned valid_lines;
 static int join_tones;
 static int rotate_tone = -1;
 
@@ -70,7 +71,7 @@ static void push_pattern(int symbol, int sync) {
       }
       set_sample(data, line, re, im);
     }
-    push(symbol, sync, 0xF, tone, 0, tone == join_tones - 1, data);
+    push(symbol, sync, valid_lines, tone, 0, tone == join_tones - 1, data);
   }
 }
 
@@ -159,6 +160,7 @@ static void join_setup(int join_en, int feq_track, int tones, int zero_coef) {
   memset(fixed_re, 0, sizeof fixed_re);
   memset(fixed_im, 0, sizeof fixed_im);
   silent_lines = 0;
+  valid_lines = 0xF;
   rotate_tone = -1;
   join_tones = tones;
   join_registers();
@@ -334,6 +336,69 @@ static void test_join_leave(void) {
   CHECK_EQ("left batch states", reg_read(0x02C), 0x2A);
   CHECK_EQ("left batch done", reg_read(0x040) & 0x20, 0x20);
   CHECK_EQ("leave model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * A pass that only clears beside a joiner outside the line-valid mask
+ * ============================================================================ */
+
+/* Lines 2 and 3 join and record four indices. LEAVE takes 3 to the clear
+   set at the boundary of a sync symbol whose mask holds line 3 only, so its
+   effective and joining sets are empty and its pass only clears. Line 2 is
+   still JOINING with an incomplete record, so the batch runs on until the
+   record is full. */
+static void test_join_outside_mask(void) {
+  static const int rest[12] = {4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  int partial;
+  int passes;
+  int n;
+
+  join_setup(1, 0, 4, 1);
+  pattern[0][2] = 5;
+  pattern[2][0] = 40;
+  pattern[3][1] = 30;
+  CHECK_EQ("outside rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("outside join", command(OP_JOIN, 0xC), 0);
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("outside seeding", join_symbol(4096 + 256 * n, 1), 0);
+  }
+  for (n = 0; n < 4; n++) {
+    CHECK_EQ("outside pass", join_symbol(16 * n, 1), 1);
+    finish_pass();
+  }
+  CHECK_EQ("outside record", cwk_model_join_record(2), 0xF);
+  partial = entry(2, 0, 1, 0, 0);
+  passes = cwk_model_batch_passes();
+
+  CHECK_EQ("outside leave", command(OP_LEAVE, 0x8), 0);
+  valid_lines = 0x8;
+  CHECK_EQ("clear only pass", join_symbol(4096 + 16 * 4, 1), 1);
+  CHECK_EQ("clear only sets", cwk_model_effective(), 0);
+  finish_pass();
+  valid_lines = 0xF;
+  join_symbol(16 * 4 + 1, 0);
+  CHECK_EQ("joiner outside mask stays", reg_read(0x02C), 0x1A);
+  CHECK_EQ("no join done", reg_read(0x040) & 0x20, 0);
+  CHECK_EQ("clear pass counted", cwk_model_batch_passes(), passes + 1);
+  CHECK_EQ("partial sum kept", entry(2, 0, 1, 0, 0), partial);
+  CHECK_EQ("clear of the leaver", entry(2, 3, 1, 0, 0) | entry(3, 2, 1, 0, 1), 0);
+
+  /* the sets changed, so three seeding rows, then the rest of the record */
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("outside reseed", join_symbol(4096 + 256 * (n + 3), 1), 0);
+  }
+  for (n = 0; n < 12; n++) {
+    CHECK_EQ("outside rest pass", join_symbol(16 * rest[n], 1), 1);
+    finish_pass();
+    if (n < 11) {
+      CHECK_EQ("outside batch runs", cwk_model_batch_runs(), 1);
+    }
+  }
+  join_symbol(16 * 16 + 1, 0);
+  CHECK_EQ("outside batch states", reg_read(0x02C), 0x2A);
+  CHECK_EQ("outside batch done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("outside estimate", entry(2, 0, 1, 0, 0), -16 * 80);
+  CHECK_EQ("outside model errors", cwk_model_error_count(), 0);
 }
 
 /* ============================================================================
@@ -793,6 +858,7 @@ static void test_feq_track(int feq_track_en) {
 void test_join(void) {
   test_join_estimate();
   test_join_leave();
+  test_join_outside_mask();
   test_join_collapse();
   test_join_minimal();
   test_batch_bound();
