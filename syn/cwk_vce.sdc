@@ -44,8 +44,10 @@ set_load $port_load $data_outputs
 # synchronizer, whose stages resolve it, so no path from the port is timed.
 set_false_path -from [get_ports rst_n]
 
-# The synchronized reset fans out to every control register and is left
-# unbuffered until its tree is built in layout. Before placement only the data
-# pins are timed, so recovery and removal at the asynchronous pins are cut here
-# and must be timed again once the reset tree exists.
-set_false_path -to [all_registers -async_pins]
+# Each unit layout takes its rst_n as arriving up to 40 % of the period after
+# the edge. The synchronized reset is held to that budget at every
+# asynchronous pin, through the reset tree that synthesis estimates, so the
+# layouts' assumption holds for the whole block. Removal is left to the unit
+# layouts, as synthesis times no hold checks.
+set reset_budget [expr {round($clk_period * $io_max_share)}]
+set_max_delay $reset_budget -to [all_registers -async_pins]
