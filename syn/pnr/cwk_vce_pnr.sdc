@@ -12,7 +12,7 @@ set io_min_share     0.05
 set io_max_delay     [expr {round($clk_period * $io_max_share)}]
 set io_min_delay     [expr {round($clk_period * $io_min_share)}]
 set reset_max_delay  [expr {round($clk_period * $io_max_share)}]
-set reset_min_delay  [expr {round($clk_period * $io_min_share)}]
+set reset_min_delay  0
 set port_driver      BUFx2_ASAP7_75t_R
 set port_driver_pin  Y
 set port_load        4.0
@@ -39,8 +39,12 @@ set_output_delay -clock clk -min $io_min_delay $data_outputs
 # Reset
 # ----------------------------------------------------------------------------
 # Inside the block rst_n of a unit is the output of the reset synchronizer, a
-# register on clk. Its release is timed like a data input, with recovery and
-# removal checked at every asynchronous pin, so no exception is needed.
+# register on clk, through the top-level part of the reset tree. Its release
+# is timed like a data input, with recovery and removal checked at every
+# asynchronous pin, so no exception is needed. The synthesis of the block
+# holds the latest release to the same 40 % at every asynchronous pin. The
+# earliest is taken at the clock edge itself, as no run times the top-level
+# part for hold and a register's output never changes before its edge.
 set_input_delay  -clock clk -max $reset_max_delay [get_ports rst_n]
 set_input_delay  -clock clk -min $reset_min_delay [get_ports rst_n]
 

@@ -86,4 +86,29 @@ foreach corner [sta::corners] {
   }
 }
 
+# ----------------------------------------------------------------------------
+# Reset release per corner
+# ----------------------------------------------------------------------------
+# Recovery and removal at the asynchronous pins are written apart, so that a
+# unit whose reset pins went untimed shows a missing figure.
+set async_pins [all_registers -async_pins]
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  foreach {check delay} {recovery max removal min} {
+    set paths {}
+    if {[llength $async_pins] > 0} {
+      set paths [find_timing_paths -path_delay $delay -corner $corner_name -to $async_pins \
+        -group_path_count 1 -sort_by_slack]
+    }
+    if {[llength $paths] == 0} {
+      puts $report "no_path $corner_name $check"
+      continue
+    }
+    set path [lindex $paths 0]
+    puts $report [format "slack %s %s %.2f %s %s" $corner_name $check [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
 close $report
