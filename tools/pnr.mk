@@ -226,17 +226,18 @@ pnr-gls:
 # Check and results
 # ----------------------------------------------------------------------------
 # A unit passes with its layout and report run, no unrouted net, no router
-# violation (no marker and an empty violation report), setup and hold slack of
-# 0 or more at WC and BC, and an equivalence exit of 0. Any missing figure
-# fails it.
+# violation (no marker and an empty violation report), setup, hold, recovery
+# and removal slack of 0 or more at WC and BC, and an equivalence exit of 0.
+# Any missing figure fails it. The reset columns give the worse corner.
 pnr-check:
 	@{ \
 	  echo "Layout on ASAP7 RVT, corners WC (SS 0.63 V 100 C) and BC (FF 0.77 V 25 C), clock 1739 ps"; \
 	  echo "Every unit laid out alone; measured by make $(PNR_TARGET)"; \
 	  echo "Size full: $(PNR_FULL_DEFINES); size l2t4: $(PNR_REDUCED_DEFINES)"; \
 	  echo; \
-	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
-	    unit size cells area_um2 wc_setup wc_hold bc_setup bc_hold drc routed_nets eq layout_s eq_s verdict; \
+	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    unit size cells area_um2 wc_setup wc_hold bc_setup bc_hold recovery removal drc routed_nets \
+	    eq layout_s eq_s verdict; \
 	} > $(PNR_BUILD)/results.txt
 	@failed=0; \
 	for unit in $(PNR_UNITS); do \
@@ -251,23 +252,31 @@ pnr-check:
 	  unrouted=$$(figure unrouted_nets); drc=$$(figure drc_markers); \
 	  wc_setup=$$(slack WC setup); wc_hold=$$(slack WC hold); \
 	  bc_setup=$$(slack BC setup); bc_hold=$$(slack BC hold); \
+	  wc_recovery=$$(slack WC recovery); wc_removal=$$(slack WC removal); \
+	  bc_recovery=$$(slack BC recovery); bc_removal=$$(slack BC removal); \
+	  worse() { awk -v a="$$1" -v b="$$2" 'BEGIN { if (a !~ /^-?[0-9.]+$$/) print a; \
+	    else if (b !~ /^-?[0-9.]+$$/) print b; else print (a + 0 < b + 0) ? a : b }'; }; \
+	  recovery=$$(worse $$wc_recovery $$bc_recovery); removal=$$(worse $$wc_removal $$bc_removal); \
 	  reasons=""; \
 	  [ "$$layout_rc" = 0 ] || reasons="$$reasons layout($$layout_rc)"; \
 	  [ "$$unrouted" = 0 ] || reasons="$$reasons unrouted($$unrouted)"; \
 	  [ "$$drc" = 0 ] || reasons="$$reasons drc($$drc)"; \
 	  if [ ! -f $$drc_file ]; then reasons="$$reasons no_drc_report"; \
 	  elif [ -s $$drc_file ]; then reasons="$$reasons drc_report_not_empty"; fi; \
+	  met() { awk -v slack="$$1" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$$/ && slack + 0 >= 0) }'; }; \
 	  for value in $$wc_setup $$wc_hold $$bc_setup $$bc_hold; do \
-	    awk -v slack="$$value" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$$/ && slack + 0 >= 0) }' \
-	      || { reasons="$$reasons slack"; break; }; \
+	    met $$value || { reasons="$$reasons slack"; break; }; \
+	  done; \
+	  for value in $$recovery $$removal; do \
+	    met $$value || { reasons="$$reasons reset"; break; }; \
 	  done; \
 	  [ "$$eq_rc" = 0 ] || reasons="$$reasons eq($$eq_rc)"; \
 	  verdict=pass; [ -z "$$reasons" ] || { verdict="FAIL:$$reasons"; failed=1; }; \
 	  routed=missing; \
 	  if [ "$$nets" != missing ] && [ "$$unrouted" != missing ]; then routed="$$((nets - unrouted))/$$nets"; fi; \
 	  case " $(PNR_REDUCED_UNITS) " in *" $$unit "*) size=l2t4 ;; *) size=full ;; esac; \
-	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
-	    $$unit $$size $$cells $$area $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc \
+	  printf "%-13s %5s %7s %8s %9s %9s %9s %9s %9s %9s %5s %13s %5s %7s %7s %s\n" \
+	    $$unit $$size $$cells $$area $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$recovery $$removal $$drc \
 	    $$routed \
 	    $$( [ "$$eq_rc" = 0 ] && echo pass || echo "exit_$$eq_rc" ) $$layout_s $$eq_s "$$verdict" \
 	    >> $(PNR_BUILD)/results.txt; \

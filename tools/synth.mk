@@ -1,7 +1,8 @@
 # ============================================================================
 # synth.mk : gatesyn synthesis and timing, ASAP7 slow corner
 # ============================================================================
-# Each block writes its own results.txt and fails on a missed clock.
+# Each block writes its own results.txt and fails on a missed clock or a
+# reset release without a recovery figure or outside its budget.
 
 # ----------------------------------------------------------------------------
 # Design
@@ -83,9 +84,10 @@ define syn_results
 	  echo "Synthesis on ASAP7 $(SYN_VT), slow corner (SS), clock 1739 ps, effort $(SYN_EFFORT)"; \
 	  echo "Measured by make $(2) (block) and make $(3) (units)"; \
 	  echo "Slack of record is the estimate of the layout; ideal is the plain timer before buffering"; \
+	  echo "Reset is the recovery slack of the synchronized reset against its budget, blocks only"; \
 	  echo; \
-	  printf "%-22s %8s %9s %11s %10s %10s %12s %9s %6s %s\n" \
-	    module cells registers area_um2 slack_ps ideal_ps ideal_tns_ps ideal_neg depth "worst path"; \
+	  printf "%-22s %8s %9s %11s %10s %9s %10s %12s %9s %6s %s\n" \
+	    module cells registers area_um2 slack_ps reset_ps ideal_ps ideal_tns_ps ideal_neg depth "worst path"; \
 	  for summary in $(1)/block/summary.txt $(1)/unit/*/summary.txt; do \
 	    if [ -s $$summary ]; then cat $$summary; fi; \
 	  done; \
@@ -119,6 +121,14 @@ define syn_check
 
 endef
 
+# The reset slack is the sixth column, and a block without it fails.
+define syn_reset_check
+	@awk '$$6 !~ /^-?[0-9.]+$$/ { print "no recovery figure of the reset in", $$1; failed = 1; next } \
+	  $$6 < 0 { print "reset release misses its budget by", 0 - $$6, "ps in", $$1; failed = 1 } \
+	  END { exit failed }' $(1)
+
+endef
+
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
@@ -146,6 +156,7 @@ synth-vce: synth-inputs
 	$(call syn_run,$(SYN_TOP),$(SYN_BUILD)/block)
 	$(call syn_results,$(SYN_BUILD),synth-vce,synth-vce-units)
 	$(call syn_check,$(SYN_BUILD)/block/summary.txt)
+	$(call syn_reset_check,$(SYN_BUILD)/block/summary.txt)
 
 synth-vce-units: synth-inputs
 	$(foreach unit,$(SYN_UNITS),$(call syn_run,cwk_vce_$(unit),$(SYN_BUILD)/unit/$(unit)))
@@ -159,6 +170,7 @@ synth-pcd: synth-inputs
 	$(call syn_run,$(SYN_PCD_TOP),$(SYN_PCD_BUILD)/block,,$(SYN_PCD_FILE_LIST),$(SYN_PCD_SDC))
 	$(call syn_results,$(SYN_PCD_BUILD),synth-pcd,synth-pcd-units)
 	$(call syn_check,$(SYN_PCD_BUILD)/block/summary.txt)
+	$(call syn_reset_check,$(SYN_PCD_BUILD)/block/summary.txt)
 
 synth-pcd-units: synth-inputs
 	$(foreach unit,$(SYN_PCD_UNITS),$(call syn_run,cwk_pcd_$(unit),$(SYN_PCD_BUILD)/unit/$(unit),,$(SYN_PCD_FILE_LIST),$(SYN_PCD_SDC)))

@@ -90,6 +90,17 @@ report_checks -path_count 20 > $out_dir/paths.rpt
 report_check_types -violators > $out_dir/checks.rpt
 write_netlist $out_dir/$top.v
 
+# Recovery of the synchronized reset at every asynchronous pin. A unit takes
+# rst_n from a port whose paths are cut, so only a block gets a figure here.
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  report_checks -to $async_pins -path_count 4 > $out_dir/reset.rpt
+} else {
+  set channel [open $out_dir/reset.rpt w]
+  puts $channel "no asynchronous pins"
+  close $channel
+}
+
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
@@ -152,10 +163,18 @@ foreach line [read_lines $out_dir/failing.rpt] {
   }
 }
 
+set reset_slack none
+foreach line [read_lines $out_dir/reset.rpt] {
+  if {[regexp {^Endpoint \S+, slack (-?[0-9.]+)$} $line -> slack]} {
+    set reset_slack [format %.1f $slack]
+    break
+  }
+}
+
 set channel [open $out_dir/summary.txt w]
-puts $channel [format "%-22s %8s %9s %11s %10s %10s %12s %9s %6s %s -> %s" \
+puts $channel [format "%-22s %8s %9s %11s %10s %9s %10s %12s %9s %6s %s -> %s" \
   $top [dict get $figures cells] [dict get $figures registers] \
-  [dict get $figures area] [format %.1f $worst_slack] \
+  [dict get $figures area] [format %.1f $worst_slack] $reset_slack \
   [format %.1f [dict get $figures {worst slack}]] \
   [format %.1f [dict get $figures {total negative slack}]] $failing \
   [expr {$worst_depth - 1}] $worst_from $worst_to]
