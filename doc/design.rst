@@ -232,11 +232,14 @@ A commit's G tap words are written in its first G write cycles.
 
 With the joining estimator built in, ``cwk_vce_upd_join`` holds the row
 records and a count of the passes that can update them, which are the passes
-of well-formed verdicts with ``batch_live`` set. ``lc_upd_batch_start`` clears
-the records and the count, and takes precedence over a pass setup in the same
-cycle. Both are updated in the first cycle of the pass. The batch completes
-when every effective or joining row has a full record after that update, or
-when the pass is the 48th one counted since the batch start. The count holds
+of well-formed verdicts with a line in ``batch_lines``. The verdict carries
+the lines that were JOINING at the end of the sync symbol in that field, taken
+by the monitor at the same instant as the clear set. ``lc_upd_batch_start``
+clears the records and the count, and takes precedence over a pass setup in
+the same cycle. Both are updated in the first cycle of the pass. The batch
+completes when every effective or joining row and every row of
+``batch_lines`` has a full record after that update, or when the pass is the
+48th one counted since the batch start. The count holds
 at 48, so a later pass without a batch start completes nothing by this rule.
 The completion and the rows to zero are registered two cycles into the pass,
 before the first coefficient word returns. A completing pass zeroes the joining

@@ -678,8 +678,14 @@ are written back unchanged. After the pass the records of the contributing
 rows take bit k.
 
 The pass completes the batch when, after its record update, every row in the
-sync symbol's effective and joining sets has a complete record, or when it is
-the 48th pass of the batch that can update the records (three Walsh periods).
+sync symbol's effective and joining sets and every line that is JOINING at
+the end of the sync symbol has a complete record, or when it is the 48th pass
+of the batch that can update the records (three Walsh periods). The end of
+the sync symbol is the one that fixes the clear set (Section 7.4). A JOINING
+line that is not set in the sync symbol's line-valid mask is not in its
+joining set and contributes nothing, so it keeps the batch running until a
+later sync symbol completes its record or the batch reaches its 48th pass. A
+line that has left the batch by the end of the sync symbol is not counted.
 These are the passes of well-formed sync symbols that end with some line
 JOINING, including a pass that only clears, counted from the batch start. The
 second case bounds a batch whose row the impulse gate keeps refusing on some
@@ -981,6 +987,7 @@ word or resource is given in the table below.
    First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
    First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
    Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
+   Clear-only pass beside a JOINING line left out of the mask     The batch goes on unless it is the 48th pass
    Collapse of a line in the cycle of a fold boundary             The line is not yet in the fold set
    =============================================================  =================================================
 

@@ -137,7 +137,7 @@ module cwk_vce
   logic                  lc_reg_leave_disorder;
   logic                  lc_reg_join_done;
   line_set_t             lc_mon_clear;
-  logic                  lc_mon_batch_live;
+  line_set_t             lc_mon_batch_lines;
   logic                  lc_upd_batch_start;
   line_set_t             lc_reg_fold;
   logic                  lc_upd_fold_start;
@@ -379,7 +379,7 @@ module cwk_vce
     .lc_mon_joining     (lc_all_joining),
     .lc_mon_batch       (lc_all_batch),
     .lc_mon_clear       (lc_mon_clear),
-    .lc_mon_batch_live  (lc_mon_batch_live),
+    .lc_mon_batch_lines (lc_mon_batch_lines),
     .ing_mon_sym_start  (ing_lc_sym_start),
     .ing_mon_tone_count (ing_all_sym_tone_count),
     .canc_mon_res_valid (canc_all_res_valid),
@@ -469,7 +469,7 @@ module cwk_vce
     .lc_reg_cmd_error      (lc_reg_cmd_error),
     .lc_reg_leave_disorder (lc_reg_leave_disorder),
     .lc_mon_clear          (lc_mon_clear),
-    .lc_mon_batch_live     (lc_mon_batch_live),
+    .lc_mon_batch_lines    (lc_mon_batch_lines),
     .lc_upd_batch_start    (lc_upd_batch_start),
     .lc_upd_fold_start     (lc_upd_fold_start),
     .lc_upd_fold_line      (lc_upd_fold_line),

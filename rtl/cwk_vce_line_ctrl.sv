@@ -47,7 +47,7 @@ module cwk_vce_line_ctrl
 
   // join batches and row clears
   output line_set_t lc_mon_clear,
-  output logic      lc_mon_batch_live,
+  output line_set_t lc_mon_batch_lines,
   output logic      lc_upd_batch_start,
 
   // leave fold
@@ -515,7 +515,7 @@ module cwk_vce_line_ctrl
   assign lc_reg_leave_disorder  = leave_disorder_q;
   assign lc_reg_join_done       = join_done_q;
   assign lc_mon_clear           = clear_q;
-  assign lc_mon_batch_live      = (joining_q & BUILT_LINES) != '0;
+  assign lc_mon_batch_lines     = joining_q & BUILT_LINES;
   assign lc_upd_batch_start     = batch_start_q;
   assign lc_reg_fold            = fold_q;
   assign lc_upd_fold_start      = fold_start_q;

@@ -12,7 +12,7 @@ module cwk_vce_monitor
   input  line_set_t                      lc_mon_joining,
   input  logic                           lc_mon_batch,
   input  line_set_t                      lc_mon_clear,
-  input  logic                           lc_mon_batch_live,
+  input  line_set_t                      lc_mon_batch_lines,
   input  logic                           ing_mon_sym_start,
   input  logic          [TONE_CNT_W-1:0] ing_mon_tone_count,
   input  logic                           canc_mon_res_valid,
@@ -112,7 +112,7 @@ module cwk_vce_monitor
 
   assign batch_v0 = batch_delay_q[SUMMARY_LAT-1];
 
-  // The clear set and the live batch flag are taken at the end of the sync
+  // The clear set and the batch lines are taken at the end of the sync
   // symbol: at the summary, or at the next boundary if that comes first, so
   // a collapse found on the symbol's last tones is included and the next
   // boundary's operations are not. The tone count latched for the symbol is
@@ -120,10 +120,10 @@ module cwk_vce_monitor
   logic                       res_end;
   logic                       end_hold_q;
   line_set_t                  clear_hold_q;
-  logic                       live_hold_q;
+  line_set_t                  lines_hold_q;
   logic      [TONE_CNT_W-1:0] end_tone_count_q;
   line_set_t                  clear_v0;
-  logic                       live_v0;
+  line_set_t                  lines_v0;
 
   assign res_end = canc_mon_res_valid && canc_mon_res.sym_end;
 
@@ -140,7 +140,7 @@ module cwk_vce_monitor
   always_ff @(posedge clk) begin
     if (ing_mon_sym_start && !end_hold_q) begin
       clear_hold_q <= lc_mon_clear;
-      live_hold_q  <= lc_mon_batch_live;
+      lines_hold_q <= lc_mon_batch_lines;
     end
     if (res_end) begin
       end_tone_count_q <= ing_mon_tone_count;
@@ -148,7 +148,8 @@ module cwk_vce_monitor
   end
 
   assign clear_v0 = (end_hold_q ? clear_hold_q : lc_mon_clear) & line_set_t'((1 << NUM_LINES) - 1);
-  assign live_v0  = end_hold_q ? live_hold_q : lc_mon_batch_live;
+  assign lines_v0 = (end_hold_q ? lines_hold_q : lc_mon_batch_lines)
+                    & line_set_t'((1 << NUM_LINES) - 1);
 
   // ==========================================================================
   // Stage 1: verdict and mean power
@@ -198,7 +199,7 @@ module cwk_vce_monitor
   logic      [TONE_CNT_W-1:0] tone_count_v1;
   logic                       well_formed_v1;
   line_set_t                  clear_v1;
-  logic                       live_v1;
+  line_set_t                  lines_v1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +220,7 @@ module cwk_vce_monitor
       tone_count_v1  <= well_formed_v0 ? ef_mon_summary.tone_count : end_tone_count_q;
       well_formed_v1 <= well_formed_v0;
       clear_v1       <= clear_v0;
-      live_v1        <= live_v0;
+      lines_v1       <= lines_v0;
     end
   end
 
@@ -241,7 +242,7 @@ module cwk_vce_monitor
       mon_upd_verdict.accepted   <= well_formed_v1 ? gate_mon_accepted_v1 : '0;
       mon_upd_verdict.clear      <= clear_v1;
       mon_upd_verdict.malformed  <= !well_formed_v1;
-      mon_upd_verdict.batch_live <= live_v1;
+      mon_upd_verdict.batch_lines <= lines_v1;
       mon_upd_verdict.effective  <= effective_v1;
       mon_upd_verdict.joining    <= joining_v1;
       mon_upd_verdict.batch      <= batch_v1;

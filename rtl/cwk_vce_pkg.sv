@@ -263,12 +263,12 @@ package cwk_vce_pkg;
     logic [MAX_LINES*ENERGY_W-1:0] power;
   } sync_summary_t;
 
-  // The clear set and the live batch flag are taken at the end of the sync
-  // symbol. A malformed symbol sends a verdict only to clear rows.
+  // The clear set and the batch lines (JOINING lines) are taken at the end
+  // of the sync symbol. A malformed symbol sends a verdict only to clear rows.
   typedef struct packed {
     line_set_t                   clear;
     logic                        malformed;
-    logic                        batch_live;
+    line_set_t                   batch_lines;
     line_set_t                   accepted;
     line_set_t                   effective;
     line_set_t                   joining;

@@ -17,6 +17,7 @@ module cwk_vce_upd_join
   input line_set_t       ctl_join_accepted,
   input line_set_t       ctl_join_effective,
   input line_set_t       ctl_join_joining,
+  input line_set_t       ctl_join_batch,
   input logic      [3:0] ctl_join_walsh,
   input logic            ctl_join_malformed,
   input logic            ctl_join_live,
@@ -49,12 +50,16 @@ module cwk_vce_upd_join
   record_t   [MAX_LINES-1:0] record_after;
   record_t                   walsh_bit;
   line_set_t                 member;
+  line_set_t                 batch_rows;
   line_set_t                 contrib;
   line_set_t                 full_after;
   line_set_t                 empty_now;
 
-  assign walsh_bit = record_t'(1) << ctl_join_walsh;
-  assign member    = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
+  assign walsh_bit  = record_t'(1) << ctl_join_walsh;
+  assign member     = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
+
+  // A JOINING line left out of the sync symbol's sets still needs its record
+  assign batch_rows = member | (ctl_join_batch & LINE_MASK);
 
   always_comb begin
     for (int row = 0; row < MAX_LINES; row++) begin
@@ -132,7 +137,7 @@ module cwk_vce_upd_join
       contrib_q     <= contrib;
       final_q       <= contrib & full_after;
       empty_q       <= empty_now;
-      member_done_q <= ~member | full_after;
+      member_done_q <= ~batch_rows | full_after;
       partial_q     <= ~full_after & (member | ~empty_now) & LINE_MASK;
       limit_q       <= counted && last_pass;
     end

@@ -90,6 +90,7 @@ module cwk_vce_updater
   line_set_t                  accepted_q;
   line_set_t                  effective_q;
   line_set_t                  joining_q;
+  line_set_t                  batch_lines_q;
   logic      [           3:0] walsh_q;
   logic      [TONE_CNT_W-1:0] tone_count_q;
   logic      [    LEAD_W-1:0] lead_q        [MAX_LINES];
@@ -153,6 +154,7 @@ module cwk_vce_updater
       accepted_q    <= '0;
       effective_q   <= '0;
       joining_q     <= '0;
+      batch_lines_q <= '0;
       walsh_q       <= '0;
       tone_count_q  <= '0;
       batch_shift_q <= '0;
@@ -179,7 +181,8 @@ module cwk_vce_updater
       clip_track_q  <= cfg.clip_track;
       clear_q       <= mon_upd_verdict.clear & LINE_MASK;
       malformed_q   <= mon_upd_verdict.malformed;
-      live_q        <= mon_upd_verdict.batch_live;
+      batch_lines_q <= mon_upd_verdict.batch_lines & LINE_MASK;
+      live_q        <= (mon_upd_verdict.batch_lines & LINE_MASK) != '0;
       // n = 10 + s - PILOT_SHIFT of a join estimate, without s
       join_base_q   <= SHIFT_W'(10) - SHIFT_W'(cfg.pilot_shift);
       for (int line = 0; line < MAX_LINES; line++) begin
@@ -258,6 +261,7 @@ module cwk_vce_updater
       .ctl_join_accepted  (accepted_q),
       .ctl_join_effective (effective_q),
       .ctl_join_joining   (joining_q),
+      .ctl_join_batch     (batch_lines_q),
       .ctl_join_walsh     (walsh_q),
       .ctl_join_malformed (malformed_q),
       .ctl_join_live      (live_q),
@@ -276,7 +280,7 @@ module cwk_vce_updater
     assign join_ctl_batch_done = 1'b0;
 
     logic unused_join;
-    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, join_base_q};
+    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, batch_lines_q, join_base_q};
   end
 
   // A clearing pass reports its lines, and a completing pass its batch, with

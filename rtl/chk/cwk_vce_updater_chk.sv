@@ -67,8 +67,7 @@ module cwk_vce_updater_chk
   assign unused_verdict = ^{
     mon_upd_verdict.batch,
     mon_upd_verdict.walsh,
-    mon_upd_verdict.power_est,
-    mon_upd_verdict.batch_live
+    mon_upd_verdict.power_est
   };
 
   // --------------------------------------------------------------------------
@@ -152,17 +151,22 @@ module cwk_vce_updater_chk
   // Join batch bound
   // --------------------------------------------------------------------------
   // Passes that can update the records are counted here from their verdicts,
-  // apart from the estimator's own count. The count restarts at a batch start
+  // apart from the estimator's own count, and the Walsh indices that each row
+  // has contributed are kept with them. The count restarts at a batch start
   // and after a completed batch.
   if (JOIN_EN) begin : g_batch_bound
     localparam int BATCH_PASSES = 48;
     localparam int BATCH_CNT_W = $clog2(BATCH_PASSES + 2);
 
-    logic                   record_pass;
-    logic [BATCH_CNT_W-1:0] batch_passes_q;
+    logic                              record_pass;
+    logic      [BATCH_CNT_W-1:0]       batch_passes_q;
+    logic      [  MAX_LINES-1:0][15:0] indices_q;
+    line_set_t                         rows_q;
+    line_set_t                         rows_full;
 
     assign record_pass = verdict_start && !upd_all_pass_active && !upd_lc_busy &&
-                         mon_upd_verdict.batch_live && !mon_upd_verdict.malformed;
+                         (mon_upd_verdict.batch_lines & LINE_MASK) != '0 &&
+                         !mon_upd_verdict.malformed;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -178,9 +182,44 @@ module cwk_vce_updater_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       batch_passes_q <= BATCH_CNT_W'(BATCH_PASSES))
     else $error("join batch ran more than 48 record-updating passes");
+
+    // Rows of the pass that must hold every index: its effective and joining
+    // sets and every line JOINING at the end of its sync symbol.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        indices_q <= '0;
+        rows_q    <= '0;
+      end else begin
+        if (lc_upd_batch_start) begin
+          indices_q <= '0;
+        end else if (record_pass) begin
+          for (int row = 0; row < MAX_LINES; row++) begin
+            if (mon_upd_verdict.accepted[row] &&
+                (mon_upd_verdict.effective[row] || mon_upd_verdict.joining[row])) begin
+              indices_q[row][mon_upd_verdict.walsh] <= 1'b1;
+            end
+          end
+        end
+        if (record_pass) begin
+          rows_q <= (mon_upd_verdict.effective | mon_upd_verdict.joining |
+                     mon_upd_verdict.batch_lines) & LINE_MASK;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int row = 0; row < MAX_LINES; row++) begin
+        rows_full[row] = !rows_q[row] || (&indices_q[row]);
+      end
+    end
+
+    a_batch_done_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      upd_lc_batch_done |-> (&rows_full) || batch_passes_q >= BATCH_CNT_W'(BATCH_PASSES))
+    else $error("join batch completed with an incomplete row before its 48th pass");
   end else begin : g_no_batch_bound
     logic unused_batch;
-    assign unused_batch = lc_upd_batch_start;
+    assign unused_batch = ^{lc_upd_batch_start, mon_upd_verdict.batch_lines};
   end
 
   // --------------------------------------------------------------------------

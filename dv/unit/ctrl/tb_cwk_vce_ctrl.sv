@@ -158,7 +158,7 @@ module tb_cwk_vce_ctrl;
   line_set_t                      upd_lc_cleared;
   logic                           upd_lc_batch_done;
   line_set_t                      lc_mon_clear;
-  logic                           lc_mon_batch_live;
+  line_set_t                      lc_mon_batch_lines;
   logic                           lc_upd_batch_start;
   logic         [ TONE_CNT_W-1:0] ing_lc_sym_tone_count;
   logic         [   SYMBOL_W-1:0] ing_lc_sym_index;
@@ -273,7 +273,7 @@ module tb_cwk_vce_ctrl;
     .lc_reg_scale_lock     (lc_reg_scale_lock),
     .lc_ing_sym_ready      (lc_ing_sym_ready),
     .lc_mon_clear          (lc_mon_clear),
-    .lc_mon_batch_live     (lc_mon_batch_live),
+    .lc_mon_batch_lines    (lc_mon_batch_lines),
     .lc_upd_batch_start    (lc_upd_batch_start),
     .lc_upd_fold_start     (lc_upd_fold_start),
     .lc_upd_fold_line      (lc_upd_fold_line),
@@ -378,11 +378,10 @@ module tb_cwk_vce_ctrl;
     return 1'b0;
   endfunction
 
-  function automatic bit batch_live();
-    for (int i = 0; i < MAX_LINES; i++) begin
-      if (l_state[i] == S_JOINING) return 1'b1;
-    end
-    return 1'b0;
+  function automatic logic [15:0] batch_lines();
+    logic [15:0] lines = '0;
+    for (int i = 0; i < MAX_LINES; i++) lines[i] = l_state[i] == S_JOINING;
+    return lines;
   endfunction
 
   function automatic logic [31:0] line_state_word();
@@ -685,7 +684,7 @@ module tb_cwk_vce_ctrl;
     expect_eq("batch", lc_all_batch, l_batch);
     expect_eq("join done", lc_reg_join_done, l_join_done);
     expect_eq("clear set", lc_mon_clear, l_clear);
-    expect_eq("batch live", lc_mon_batch_live, batch_live());
+    expect_eq("batch lines", lc_mon_batch_lines, batch_lines());
     expect_eq("batch start", lc_upd_batch_start, l_batch_start);
     expect_eq("fold set", lc_reg_fold, l_fold);
     expect_eq("fold start", lc_upd_fold_start, l_fold_start);

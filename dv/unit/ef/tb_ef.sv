@@ -89,7 +89,7 @@ module tb_ef;
     .lc_mon_joining     (lc_joining),
     .lc_mon_batch       (lc_batch),
     .lc_mon_clear       ('0),
-    .lc_mon_batch_live  (1'b0),
+    .lc_mon_batch_lines ('0),
     .ing_mon_sym_start  (sym_start),
     .ing_mon_tone_count (sym_tone_count),
     .canc_mon_res_valid (res_valid),

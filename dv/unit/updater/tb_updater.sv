@@ -446,26 +446,29 @@ module tb_updater;
   longint           stat_limit = 0;
 
   // A pass of a well-formed sync symbol that ends with a line joining can
-  // update the records. The 48th such pass from the batch start completes
-  // the batch whatever the records hold.
+  // update the records. It completes the batch when every effective or
+  // joining row and every line still JOINING has a full record, and the 48th
+  // such pass from the batch start completes it whatever the records hold.
   function automatic void join_flags();
     line_set_t        member;
+    line_set_t        batch_lines;
     bit               all_done;
     bit               counted;
-    logic      [15:0] after    [MAX_LINES];
-    member   = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
-    all_done = 1'b1;
+    logic      [15:0] after       [MAX_LINES];
+    member      = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
+    batch_lines = ref_verdict.batch_lines & LINE_MASK;
+    all_done    = 1'b1;
     for (int row = 0; row < MAX_LINES; row++) begin
       ref_contrib[row] = JOIN_EN && ref_verdict.accepted[row] && member[row] &&
           !rec_model[row][ref_verdict.walsh];
       after[row] = rec_model[row] | (ref_contrib[row] ? (16'd1 << ref_verdict.walsh) : 16'd0);
       ref_final[row] = ref_contrib[row] && after[row] == 16'hFFFF;
       ref_empty[row] = rec_model[row] == 16'd0;
-      if (member[row] && after[row] != 16'hFFFF) begin
+      if ((member[row] || batch_lines[row]) && after[row] != 16'hFFFF) begin
         all_done = 1'b0;
       end
     end
-    counted = JOIN_EN && ref_verdict.batch_live && !ref_verdict.malformed;
+    counted = JOIN_EN && batch_lines != '0 && !ref_verdict.malformed;
     if (counted) begin
       ref_batch_passes++;
     end
@@ -483,7 +486,7 @@ module tb_updater;
       stat_limit++;
     end
     // the pass's indices enter the records when it starts
-    if (JOIN_EN && ref_verdict.batch_live) begin
+    if (JOIN_EN && batch_lines != '0) begin
       for (int row = 0; row < MAX_LINES; row++) begin
         if (ref_contrib[row]) begin
           rec_model[row][ref_verdict.walsh] = 1'b1;
@@ -852,11 +855,25 @@ module tb_updater;
       accepted[MAX_LINES-1] = $urandom_range(0, 1) == 1;
     end
 
-    mon_upd_verdict            = '0;
-    mon_upd_verdict.effective  = effective;
-    mon_upd_verdict.joining    = joining;
-    mon_upd_verdict.accepted   = accepted;
-    mon_upd_verdict.batch_live = $urandom_range(0, 4) != 0;
+    mon_upd_verdict           = '0;
+    mon_upd_verdict.effective = effective;
+    mon_upd_verdict.joining   = joining;
+    mon_upd_verdict.accepted  = accepted;
+    // lines JOINING at the end of the sync symbol: the joining set, now and
+    // then with a joiner that the line-valid mask left out
+    if ($urandom_range(0, 4) != 0) begin
+      mon_upd_verdict.batch_lines = joining;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (!effective[line] && !joining[line] && $urandom_range(0, 2 * NUM_LINES) == 0) begin
+          mon_upd_verdict.batch_lines[line] = 1'b1;
+        end
+      end
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if ((mon_upd_verdict.batch_lines & LINE_MASK) == '0 && !effective[line]) begin
+          mon_upd_verdict.batch_lines[line] = 1'b1;
+        end
+      end
+    end
     // lines to clear are out of service, or joiners that dropped out
     if ($urandom_range(0, 3) == 0) begin
       for (int line = 0; line < MAX_LINES; line++) begin
@@ -1206,7 +1223,9 @@ module tb_updater;
   // pass, and masks an effective line after a few passes, so its partly
   // summed row is zeroed at completion. Variant 2 starts a new batch in the
   // middle of a pass. Variant 3 ends on a malformed sync symbol that only
-  // clears.
+  // clears. Variant 4 loses a joiner through a pass that only clears, on a
+  // sync symbol whose line-valid mask leaves out every other line, so the
+  // remaining joiners contribute nothing there and the batch runs on.
   task automatic run_batch(input int variant);
     int        tone_count;
     int        order      [$];
@@ -1226,7 +1245,7 @@ module tb_updater;
     effective = LINE_MASK & ~joining;
     leaver    = -1;
     dropout   = -1;
-    if (variant == 1 && NUM_LINES > 2) begin
+    if ((variant == 1 && NUM_LINES > 2) || variant == 4) begin
       for (int line = 0; line < NUM_LINES; line++) begin
         if (joining[line] && line != NUM_LINES - 1) begin
           leaver = line;
@@ -1294,14 +1313,13 @@ module tb_updater;
       end
       set_modes(passes);
       randomize_pass(tone_count);
-      mon_upd_verdict.effective  = effective;
-      mon_upd_verdict.joining    = joining;
-      mon_upd_verdict.clear      = '0;
-      mon_upd_verdict.malformed  = 1'b0;
-      mon_upd_verdict.batch      = 1'b1;
-      mon_upd_verdict.batch_live = 1'b1;
-      mon_upd_verdict.walsh      = 4'(walsh);
-      mon_upd_verdict.accepted   = '0;
+      mon_upd_verdict.effective = effective;
+      mon_upd_verdict.joining   = joining;
+      mon_upd_verdict.clear     = '0;
+      mon_upd_verdict.malformed = 1'b0;
+      mon_upd_verdict.batch     = 1'b1;
+      mon_upd_verdict.walsh     = 4'(walsh);
+      mon_upd_verdict.accepted  = '0;
       for (int line = 0; line < MAX_LINES; line++) begin
         mon_upd_verdict.accepted[line] = (effective[line] || joining[line]) &&
             $urandom_range(0, 31) != 0;
@@ -1350,9 +1368,24 @@ module tb_updater;
           end
         end
       end
+      mon_upd_verdict.batch_lines = joining;
+      if (variant == 4 && passes == 4) begin
+        // the leaver has gone to IDLE and only clears, and the line-valid
+        // mask leaves out the joiners that remain
+        mon_upd_verdict.effective     = '0;
+        mon_upd_verdict.joining       = '0;
+        mon_upd_verdict.accepted      = '0;
+        mon_upd_verdict.clear         = '0;
+        mon_upd_verdict.clear[leaver] = 1'b1;
+        joining[leaver]               = 1'b0;
+        mon_upd_verdict.batch_lines   = joining;
+      end
       refresh_errors(tone_count);
       label = $sformatf("batch %0d pass %0d index %0d", variant, passes, walsh);
       run_pass(tone_count, label, 1'b0, 1'b0, variant == 2 && passes == 7);
+      if (variant == 4 && passes == 4 && JOIN_EN && ref_complete) begin
+        fail("clear-only pass completed a batch whose joiner lacks indices");
+      end
       if (ref_complete && !(variant == 2 && passes == 7)) begin
         completed = 1'b1;
       end
@@ -1471,14 +1504,14 @@ module tb_updater;
 
       set_modes(total);
       randomize_pass(tone_count);
-      mon_upd_verdict.effective  = effective;
-      mon_upd_verdict.joining    = joining;
-      mon_upd_verdict.clear      = '0;
-      mon_upd_verdict.malformed  = 1'b0;
-      mon_upd_verdict.batch      = 1'b1;
-      mon_upd_verdict.batch_live = 1'b1;
-      mon_upd_verdict.walsh      = 4'(counted % 16);
-      mon_upd_verdict.accepted   = (effective | joining) & LINE_MASK;
+      mon_upd_verdict.effective   = effective;
+      mon_upd_verdict.joining     = joining;
+      mon_upd_verdict.clear       = '0;
+      mon_upd_verdict.malformed   = 1'b0;
+      mon_upd_verdict.batch       = 1'b1;
+      mon_upd_verdict.batch_lines = joining;
+      mon_upd_verdict.walsh       = 4'(counted % 16);
+      mon_upd_verdict.accepted    = (effective | joining) & LINE_MASK;
       if (counted % 2 == 1) begin
         mon_upd_verdict.accepted[gated] = 1'b0;
       end
@@ -1490,11 +1523,11 @@ module tb_updater;
           mon_upd_verdict.walsh             = 4'($urandom_range(0, 15));
         end
         BOUND_NO_JOINER: begin
-          mon_upd_verdict.joining    = '0;
-          mon_upd_verdict.batch      = 1'b0;
-          mon_upd_verdict.batch_live = 1'b0;
-          mon_upd_verdict.accepted   = effective;
-          mon_upd_verdict.walsh      = 4'($urandom_range(0, 15));
+          mon_upd_verdict.joining     = '0;
+          mon_upd_verdict.batch       = 1'b0;
+          mon_upd_verdict.batch_lines = '0;
+          mon_upd_verdict.accepted    = effective;
+          mon_upd_verdict.walsh       = 4'($urandom_range(0, 15));
         end
         default: ;
       endcase
@@ -1972,7 +2005,7 @@ module tb_updater;
     for (int kind = 0; kind < 3; kind++) begin
       run_directed(kind);
     end
-    for (int variant = 0; variant < 4; variant++) begin
+    for (int variant = 0; variant < 5; variant++) begin
       run_batch(variant);
     end
     build_places();
