@@ -275,16 +275,29 @@ boundary. Reset clears it.
 A boundary is a fold boundary when its symbol index modulo 2^SYNC_LOG2 is a
 nonzero multiple of 8. The index is taken from the order entry that the
 ingress pushes with the boundary beat (``ing_lc_sym_index``), and SYNC_LOG2
-is the symbol's own (``ing_lc_sym_sync_log2``). At a fold boundary, after
-the boundary's own operations, the controller takes the lowest line L of the
-fold set when ``upd_lc_busy`` is low and no start is already on its way.
-``upd_lc_busy`` is high while a pass runs and in the cycle a verdict starts
-one. A fold boundary is at least 8 symbols after a sync symbol, so that
-symbol's verdict has long been formed and any pass it started shows in
-``upd_lc_busy``. Set A holds the other lines that are ACTIVE or FROZEN after
-the boundary, masked or not. With two or more lines in A a fold pass is
-requested. Otherwise L leaves the set without a pass and the next line waits
-for a later fold boundary.
+is the symbol's own (``ing_lc_sym_sync_log2``). At a fold boundary with a
+line in the fold set, after the boundary's own operations, the controller
+notes the lowest line L, the set A of the other lines that are ACTIVE or
+FROZEN (masked or not) and the tone count, and keeps L in the fold set.
+
+Symbol indices can skip, so a fold boundary can follow a sync symbol at once,
+and that symbol's verdict can still be in the error former or the monitor.
+The controller therefore decides in the first cycle after the boundary in
+which ``mon_lc_verdict_wait`` is low. The monitor holds that signal high for
+the six cycles after every symbol-end record, which covers the summary and
+the verdict, and a pass that the verdict starts is then already in
+``upd_lc_busy``. The boundary comes three or more cycles after the previous
+end record, because it waits for ``mon_lc_counts_final``, so the decision
+comes at most four cycles after the boundary. The fold is taken when
+``upd_lc_busy`` and ``ing_lc_pass_seen`` are both low. The second is the
+ingress flag of the boundary symbol that also decides a sync overrun
+(Section 4), so a pass that ran when the first beat was accepted, or has run
+since, defers the fold to a later fold boundary exactly as it would make a
+sync symbol overrun. When the fold is taken, L leaves the fold set, and with
+two or more lines in A a fold pass is requested. Otherwise the next line
+waits for a later fold boundary. No boundary falls between a noted fold and
+its decision, because a symbol takes far longer than four cycles to reach
+its end record.
 
 JOIN and REJOIN are refused for a line in the fold set and for the line of
 the running fold pass. The controller holds that line from the request until
@@ -293,18 +306,20 @@ line as the boundary of its cycle leaves them, but not the end of a pass in
 the same cycle.
 
 The start request is registered and goes to the updater in the cycle after
-the boundary, with the signals in the table below.
+the decision, with the signals in the table below.
 
 .. table:: Fold pass request
 
    ==========================  =====  ==========================================================
    Signal                      Width  Meaning
    ==========================  =====  ==========================================================
-   ``lc_upd_fold_start``       1      One-cycle request, the cycle after the boundary
+   ``lc_upd_fold_start``       1      One-cycle request, the cycle after the decision
    ``lc_upd_fold_line``        4      L, the lowest line of the fold set
    ``lc_upd_fold_active``      16     A, the other lines ACTIVE or FROZEN after the boundary
    ``lc_upd_fold_tone_count``  12     Tone count applied at the boundary
    ``upd_lc_busy``             1      Pass running, or a verdict pass starting
+   ``ing_lc_pass_seen``        1      Pass seen since the boundary beat reached the port
+   ``mon_lc_verdict_wait``     1      End record within the last six cycles
    ==========================  =====  ==========================================================
 
 5.2 Updater

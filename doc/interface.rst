@@ -469,7 +469,9 @@ A sync symbol overruns when an update pass that comes before it has not
 ended by the cycle in which its first beat is accepted on s_axis. A pass comes
 before the symbol when the verdict of an earlier sync symbol starts it
 (Sections 8.3 and 7.4), or the fold boundary of an earlier symbol (Section
-8.8), whether or not it has started in that cycle. A pass ends in the cycle of
+8.8), whether or not it has started in that cycle. A sync-flagged symbol at a
+fold boundary is malformed, and it also overruns when its own boundary starts
+a fold. A pass ends in the cycle of
 its last commit write, which is the coefficient RAM write of word W - 1 of
 tone N - 1, with N the tone count of the pass. With a the cycle in which
 s_axis_tvalid and s_axis_tready are both high for the first beat, and w the
@@ -717,22 +719,33 @@ absorb them. A fold pass therefore applies the rank-one downdate of the
 coefficient matrix that removes L exactly to second order.
 
 A line enters the fold set when it goes from ACTIVE to FROZEN (Section 7.3) and
-leaves it when its fold starts. Reset empties it. JOIN and REJOIN of a line in
-the fold set, or of the line of a running fold pass, are refused with
+leaves it when its fold is taken. Reset empties it. JOIN and REJOIN of a line
+in the fold set, or of the line of a running fold pass, are refused with
 CMD_ERROR.
 
-A fold starts at a fold boundary, which is the boundary of a symbol whose index
-modulo the sync period in force is a nonzero multiple of 8. These are 8 or more
-symbols after a sync symbol and 8 or more before the next, so a fold pass never
-meets the verdict of a sync symbol, and at the default sync period it ends
-before the next one. At a fold boundary, after its operations have acted, a
-fold starts when the fold set is not empty and no pass runs. It folds the
-lowest line L of the fold set and latches the set A of the other lines that are
-ACTIVE or FROZEN, masked or not. When A holds fewer than two lines, L leaves
-the fold set, no pass runs, and the next line of the fold set waits for a later
-fold boundary. Otherwise a fold pass covers the tone count applied at that
-boundary. For tone t in group scale s, every entry (i, j) with i != j and both
-i and j in A is written as
+A fold is taken at a fold boundary, which is the boundary of a symbol whose
+index modulo the sync period in force is a nonzero multiple of 8. Symbol
+indices need not be consecutive (Section 6), so a fold boundary can follow a
+sync symbol at once. At a fold boundary, after its operations have acted, the
+lowest line L of the fold set is noted with the set A of the other lines that
+are ACTIVE or FROZEN, masked or not, and the tone count applied at that
+boundary. The fold is taken when no update pass that comes before the symbol
+(Section 8.2) is still to end when the symbol's first beat is accepted. With a
+the cycle in which that beat is accepted on s_axis and w the cycle of the last
+commit write of such a pass, the fold is taken when a >= w + 1 for every such
+pass. When a <= w, or when such a pass has not started by cycle a, the fold
+waits for a later fold boundary. A fold is therefore taken exactly when a sync
+symbol whose first beat was accepted in cycle a would not overrun. A sync
+symbol whose verdict starts no pass does not hold the fold back.
+
+The block waits for the verdicts still on their way before it decides, so a
+fold is taken at most five cycles after the boundary, and L leaves the fold
+set in that cycle. A LINE_FOLD read, or a JOIN or REJOIN of L, that falls in
+those cycles can find L in the fold set or not. When A holds fewer than two
+lines, the taken line leaves the fold set, no pass runs, and the next line of
+the fold set waits for a later fold boundary. Otherwise the fold pass starts
+and covers the noted tone count. For tone t in group scale s, every entry
+(i, j) with i != j and both i and j in A is written as
 
 .. code-block:: text
 
@@ -750,9 +763,12 @@ record, clear set, batch or gate average. It is an update pass for the epoch
 counter, PASS_COUNT, STATUS bit 1, the EPOCH event, sync overruns (Section
 8.2), atomic commit (Section 8.5), host access (Section 9.6) and tone count
 changes (Section 11). The pass reads the group scales tone by tone, so software
-must not write TONE_SCALE while a pass runs. A fold pass reads each tone twice,
-so at full load it lasts about 12 symbols, and with a sync period of 16 it
-overlaps the next sync symbol, which then overruns.
+must not write TONE_SCALE while a pass runs. A sync symbol whose first beat is
+accepted before a fold pass ends overruns and starts no pass, so a fold pass
+never meets the pass of a sync symbol. With consecutive indices a fold
+boundary lies 8 symbols from the sync symbols around it. A fold pass reads
+each tone twice, so at full load it lasts about 12 symbols, and with a sync
+period of 16 it overlaps the next sync symbol, which then overruns.
 
 The fold corrects the crosstalk between the lines in A, but the direct gain of
 line j in A still changes by the product of its entries (j, L) and (L, j),
@@ -987,6 +1003,9 @@ word or resource is given in the table below.
    First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
    First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
    Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
+   Fold boundary right behind a sync symbol whose pass starts     That pass runs, the fold starts later
+   Fold boundary right behind a sync symbol that starts no pass   The fold starts at the boundary
+   Fold boundary's first beat in a pass's last commit write       The fold starts at a later fold boundary
    Clear-only pass beside a JOINING line left out of the mask     The batch goes on unless it is the 48th pass
    Collapse of a line in the cycle of a fold boundary             The line is not yet in the fold set
    =============================================================  =================================================

@@ -167,6 +167,7 @@ module cwk_vce
   logic                  mon_upd_valid;
   verdict_t              mon_upd_verdict;
   logic                  mon_lc_counts_final;
+  logic                  mon_lc_verdict_wait;
   line_set_t             mon_lc_collapse;
   line_stats_t [MAX_LINES-1:0] mon_reg_stats;
 
@@ -389,6 +390,7 @@ module cwk_vce
     .mon_upd_valid      (mon_upd_valid),
     .mon_upd_verdict    (mon_upd_verdict),
     .mon_lc_counts_final(mon_lc_counts_final),
+    .mon_lc_verdict_wait(mon_lc_verdict_wait),
     .mon_lc_collapse    (mon_lc_collapse),
     .mon_reg_stats      (mon_reg_stats)
   );
@@ -452,11 +454,13 @@ module cwk_vce
     .ing_lc_sym_epoch      (ing_lc_sym_epoch),
     .store_lc_epoch        (store_ing_epoch),
     .mon_lc_counts_final   (mon_lc_counts_final),
+    .mon_lc_verdict_wait   (mon_lc_verdict_wait),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_store_pass_done),
     .upd_lc_cleared        (upd_lc_cleared),
     .upd_lc_batch_done     (upd_lc_batch_done),
     .upd_lc_busy           (upd_lc_busy),
+    .ing_lc_pass_seen      (ing_ef_pass_seen),
     .lc_reg_state          (lc_reg_state),
     .lc_reg_mask           (lc_reg_mask),
     .lc_reg_pending        (lc_reg_pending),

@@ -26,11 +26,13 @@ module cwk_vce_line_ctrl
 
   // monitor and updater
   input logic      mon_lc_counts_final,
+  input logic      mon_lc_verdict_wait,
   input line_set_t mon_lc_collapse,
   input logic      upd_lc_pass_done,
   input line_set_t upd_lc_cleared,
   input logic      upd_lc_batch_done,
   input logic      upd_lc_busy,
+  input logic      ing_lc_pass_seen,
 
   // line view for the register unit
   output logic      [2*MAX_LINES-1:0] lc_reg_state,
@@ -171,22 +173,25 @@ module cwk_vce_line_ctrl
   // Fold set
   // ==========================================================================
   // A line enters the set when it goes from ACTIVE to FROZEN, by LEAVE at a
-  // boundary or by a collapse, and leaves it only when its fold is taken at
-  // a fold boundary. A taken line with fewer than two other lines to fold
-  // over leaves without a pass.
+  // boundary or by a collapse, and leaves it only when its fold is taken
+  // after a fold boundary. A taken line with fewer than two other lines to
+  // fold over leaves without a pass.
   line_set_t                fold_q;
   line_set_t                folding_q;
   logic                     fold_start_q;
+  logic                     fold_wait_q;
+  logic                     fold_pair_q;
+  logic      [  LINE_W-1:0] fold_line_q;
   line_set_t                fold_stay;
   line_set_t                fold_entered;
   line_set_t                fold_lowest;
   line_set_t                fold_taken;
-  line_set_t                fold_moved;
-  line_set_t                fold_held;
   line_set_t                fold_others;
   logic      [SYMBOL_W-1:0] period_mask;
   logic      [SYMBOL_W-1:0] period_offset;
   logic                     fold_boundary;
+  logic                     fold_note;
+  logic                     fold_decide;
   logic                     fold_take;
   logic                     fold_pair;
   logic                     fold_go;
@@ -218,15 +223,20 @@ module cwk_vce_line_ctrl
   assign period_offset = ing_lc_sym_index & period_mask;
   assign fold_boundary = period_offset[2:0] == '0 && period_offset != '0;
 
-  assign fold_take     = fold_boundary && fold_entered != '0 && !upd_lc_busy && !fold_start_q;
+  assign fold_note     = ing_lc_sym_start && fold_boundary && fold_entered != '0;
   assign fold_pair     = (fold_others & (fold_others - line_set_t'(1))) != '0;
-  assign fold_go       = ing_lc_sym_start && fold_take && fold_pair;
   assign fold_line     = line_index(fold_lowest);
 
+  // The fold is noted at the boundary and decided once no verdict is on its
+  // way, because a sync symbol just before the boundary may still start a
+  // pass. Any pass seen since the boundary's first beat reached the port, or
+  // running now, defers the fold to a later fold boundary.
+  assign fold_decide   = fold_wait_q && !mon_lc_verdict_wait;
+  assign fold_take     = fold_decide && !ing_lc_pass_seen && !upd_lc_busy;
+  assign fold_go       = fold_take && fold_pair_q;
+
   // A taken line that starts a pass stays refused through folding_q
-  assign fold_taken    = fold_take ? fold_lowest : '0;
-  assign fold_moved    = fold_entered & ~fold_taken;
-  assign fold_held     = fold_pair ? fold_entered : fold_moved;
+  assign fold_taken    = fold_take ? (line_set_t'(1) << fold_line_q) : '0;
 
   // ==========================================================================
   // Command check
@@ -268,7 +278,7 @@ module cwk_vce_line_ctrl
         clear_stay[i] || activate_q[i] || fold_stay[i] || folding_q[i]
       );
       illegal_moved[i] = cmd_illegal(reg_lc_cmd_op, state_moved[i], 1'b0, 1'b0,
-                                     clear_moved[i] || fold_held[i] || folding_q[i]);
+                                     clear_moved[i] || fold_entered[i] || folding_q[i]);
     end
   end
 
@@ -460,15 +470,16 @@ module cwk_vce_line_ctrl
   // ==========================================================================
   // Fold pass request
   // ==========================================================================
-  logic      [    LINE_W-1:0] fold_line_q;
+  // L, A and the tone count are taken at the boundary and go to the updater
+  // with the start pulse of the decision.
   line_set_t                  fold_active_q;
   logic      [TONE_CNT_W-1:0] fold_tones_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fold_q <= '0;
-    end else if (line_update) begin
-      fold_q <= ing_lc_sym_start ? fold_moved : fold_stay;
+    end else if (line_update || fold_take) begin
+      fold_q <= (ing_lc_sym_start ? fold_entered : fold_stay) & ~fold_taken;
     end
   end
 
@@ -476,23 +487,37 @@ module cwk_vce_line_ctrl
     if (!rst_n) begin
       folding_q <= '0;
     end else if (fold_go || upd_lc_pass_done) begin
-      folding_q <= fold_go ? fold_lowest : '0;
+      folding_q <= fold_go ? fold_taken : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fold_start_q  <= 1'b0;
+      fold_wait_q <= 1'b0;
+    end else if (fold_note || fold_decide) begin
+      fold_wait_q <= fold_note;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_start_q <= 1'b0;
+    end else begin
+      fold_start_q <= fold_go;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_pair_q   <= 1'b0;
       fold_line_q   <= '0;
       fold_active_q <= '0;
       fold_tones_q  <= '0;
-    end else begin
-      fold_start_q <= fold_go;
-      if (fold_go) begin
-        fold_line_q   <= fold_line;
-        fold_active_q <= fold_others;
-        fold_tones_q  <= ing_lc_sym_tone_count;
-      end
+    end else if (fold_note) begin
+      fold_pair_q   <= fold_pair;
+      fold_line_q   <= fold_line;
+      fold_active_q <= fold_others;
+      fold_tones_q  <= ing_lc_sym_tone_count;
     end
   end
 

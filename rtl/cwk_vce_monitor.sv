@@ -22,6 +22,7 @@ module cwk_vce_monitor
   output logic                           mon_upd_valid,
   output verdict_t                       mon_upd_verdict,
   output logic                           mon_lc_counts_final,
+  output logic                           mon_lc_verdict_wait,
   output line_set_t                      mon_lc_collapse,
   output line_stats_t   [ MAX_LINES-1:0] mon_reg_stats
 );
@@ -32,6 +33,7 @@ module cwk_vce_monitor
   // verilog_format: off
   localparam int PENDING_W   = 2;
   localparam int SUMMARY_LAT = 4;
+  localparam int VERDICT_LAT = SUMMARY_LAT + 2;
   localparam int SHIFT_W     = $clog2(TONE_CNT_W + 1);
   localparam int BLEND_W     = STAT_W + 4;
   localparam int AVG_LOG2    = 3;
@@ -151,6 +153,21 @@ module cwk_vce_monitor
   assign lines_v0 = (end_hold_q ? lines_hold_q : lc_mon_batch_lines)
                     & line_set_t'((1 << NUM_LINES) - 1);
 
+  // A verdict leaves VERDICT_LAT cycles after its end record. The line
+  // controller holds a fold decision while an end record is in this window,
+  // so a fold never starts ahead of a verdict that starts a pass.
+  logic [VERDICT_LAT-1:0] verdict_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_delay_q <= '0;
+    end else begin
+      verdict_delay_q <= {verdict_delay_q[VERDICT_LAT-2:0], res_end};
+    end
+  end
+
+  assign mon_lc_verdict_wait = verdict_delay_q != '0;
+
   // ==========================================================================
   // Stage 1: verdict and mean power
   // ==========================================================================
@@ -239,15 +256,15 @@ module cwk_vce_monitor
 
   always_ff @(posedge clk) begin
     if (valid_v1 && send_v1) begin
-      mon_upd_verdict.accepted   <= well_formed_v1 ? gate_mon_accepted_v1 : '0;
-      mon_upd_verdict.clear      <= clear_v1;
-      mon_upd_verdict.malformed  <= !well_formed_v1;
+      mon_upd_verdict.accepted    <= well_formed_v1 ? gate_mon_accepted_v1 : '0;
+      mon_upd_verdict.clear       <= clear_v1;
+      mon_upd_verdict.malformed   <= !well_formed_v1;
       mon_upd_verdict.batch_lines <= lines_v1;
-      mon_upd_verdict.effective  <= effective_v1;
-      mon_upd_verdict.joining    <= joining_v1;
-      mon_upd_verdict.batch      <= batch_v1;
-      mon_upd_verdict.walsh      <= walsh_v1;
-      mon_upd_verdict.tone_count <= tone_count_v1;
+      mon_upd_verdict.effective   <= effective_v1;
+      mon_upd_verdict.joining     <= joining_v1;
+      mon_upd_verdict.batch       <= batch_v1;
+      mon_upd_verdict.walsh       <= walsh_v1;
+      mon_upd_verdict.tone_count  <= tone_count_v1;
     end
   end
 

@@ -44,7 +44,10 @@ module cwk_vce_line_ctrl_chk
   input logic      [     LINE_W-1:0] lc_upd_fold_line,
   input line_set_t                   lc_upd_fold_active,
   input logic                        upd_lc_busy,
-  input line_set_t                   folding_q
+  input logic                        ing_lc_pass_seen,
+  input logic                        mon_lc_verdict_wait,
+  input line_set_t                   folding_q,
+  input logic                        fold_wait_q
 );
 
   localparam line_set_t BUILT_LINES = line_set_t'((32'd1 << NUM_LINES) - 32'd1);
@@ -162,12 +165,20 @@ module cwk_vce_line_ctrl_chk
   // --------------------------------------------------------------------------
   // Leave fold
   // --------------------------------------------------------------------------
+  // A fold noted at a boundary is decided within this many cycles, which
+  // the interface specification states for LINE_FOLD.
+  localparam int FOLD_WAIT_MAX = 4;
+
   line_set_t                frozen;
   logic      [SYMBOL_W-1:0] period_offset;
   logic                     fold_boundary;
+  logic                     fold_taken;
+  line_set_t                fold_line_set;
 
   assign period_offset = ing_lc_sym_index % (SYMBOL_W'(1) << ing_lc_sym_sync_log2);
   assign fold_boundary = period_offset != '0 && period_offset % 8 == 0;
+  assign fold_taken    = fold_wait_q && !mon_lc_verdict_wait && !ing_lc_pass_seen && !upd_lc_busy;
+  assign fold_line_set = line_set_t'(1) << lc_upd_fold_line;
 
   always_comb begin
     for (int i = 0; i < MAX_LINES; i++) begin
@@ -181,22 +192,38 @@ module cwk_vce_line_ctrl_chk
     (lc_reg_fold & ~frozen) == '0)
   else $error("line in the fold set that is not FROZEN");
 
-  a_fold_start_at_boundary :
+  a_fold_noted_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lc_upd_fold_start |-> $past(ing_lc_sym_start && !upd_lc_busy && fold_boundary))
-  else $error("fold pass start outside a fold boundary or while a pass runs");
+    $rose(fold_wait_q) |-> $past(ing_lc_sym_start && fold_boundary))
+  else $error("fold noted outside a fold boundary");
+
+  a_fold_no_boundary_while_noted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fold_wait_q |-> !ing_lc_sym_start)
+  else $error("symbol boundary while a noted fold waits for its decision");
+
+  a_fold_decided_soon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(fold_wait_q) |-> ##[1:FOLD_WAIT_MAX] !fold_wait_q)
+  else $error("noted fold undecided after %0d cycles", FOLD_WAIT_MAX);
+
+  a_fold_start_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lc_upd_fold_start |-> $past(fold_taken))
+  else $error("fold pass start without a decision free of passes and verdicts");
 
   a_fold_start_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     lc_upd_fold_start |=> !lc_upd_fold_start)
   else $error("two fold pass starts in a row");
 
+  // L is the lowest line of the fold set that the boundary leaves
   a_fold_lowest_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lc_upd_fold_start |->
-      (lc_reg_fold & ((line_set_t'(2) << lc_upd_fold_line) - line_set_t'(1))) == '0 &&
+    fold_wait_q && $past(ing_lc_sym_start) |->
+      (lc_reg_fold & ((line_set_t'(2) << lc_upd_fold_line) - line_set_t'(1))) == fold_line_set &&
       !lc_upd_fold_active[lc_upd_fold_line])
-  else $error("fold pass of line %0d while a lower line waits", lc_upd_fold_line);
+  else $error("fold of line %0d noted while a lower line waits", lc_upd_fold_line);
 
   a_fold_active_set :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,21 +231,15 @@ module cwk_vce_line_ctrl_chk
                           $countones(lc_upd_fold_active) >= 2)
   else $error("fold pass set holds a line out of service or fewer than two lines");
 
-  a_fold_leaves_at_boundary :
+  a_fold_leaves_when_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !ing_lc_sym_start |=> ($past(lc_reg_fold) & ~lc_reg_fold) == '0)
-  else $error("line left the fold set outside a boundary");
+    !fold_taken |=> ($past(lc_reg_fold) & ~lc_reg_fold) == '0)
+  else $error("line left the fold set without a fold decision that took it");
 
   a_fold_leaves_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_lc_sym_start |=> $countones($past(lc_reg_fold) & ~lc_reg_fold) <= 1)
-  else $error("more than one line left the fold set at a boundary");
-
-  a_fold_left_when_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ing_lc_sym_start && !(fold_boundary && !upd_lc_busy) |=>
-      ($past(lc_reg_fold) & ~lc_reg_fold) == '0)
-  else $error("line left the fold set at a boundary that took no fold");
+    fold_taken |=> ($past(lc_reg_fold) & ~lc_reg_fold) == $past(fold_line_set))
+  else $error("fold decision took another line than the noted one");
 
   a_fold_line_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,7 +310,10 @@ bind cwk_vce_line_ctrl cwk_vce_line_ctrl_chk u_line_ctrl_chk (
   .lc_upd_fold_line     (lc_upd_fold_line),
   .lc_upd_fold_active   (lc_upd_fold_active),
   .upd_lc_busy          (upd_lc_busy),
-  .folding_q            (folding_q)
+  .ing_lc_pass_seen     (ing_lc_pass_seen),
+  .mon_lc_verdict_wait  (mon_lc_verdict_wait),
+  .folding_q            (folding_q),
+  .fold_wait_q          (fold_wait_q)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

@@ -22,6 +22,7 @@ module cwk_vce_monitor_chk
   input logic                          mon_upd_valid,
   input verdict_t                      mon_upd_verdict,
   input logic                          mon_lc_counts_final,
+  input logic                          mon_lc_verdict_wait,
   input line_set_t                     mon_lc_collapse,
   input logic                          coll_mon_sym_end,
   input logic          [  SHIFT_W-1:0] mean_shift_v0,
@@ -134,6 +135,14 @@ module cwk_vce_monitor_chk
   else $error("summary does not follow its end record by the batch delay");
   // verilog_format: on
 
+  // The line controller's fold decision relies on this window
+  // verilog_format: off
+  a_verdict_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_upd_valid |-> $past(res_sym_end, SUMMARY_LAT + 2) && mon_lc_verdict_wait)
+  else $error("verdict outside the window of its end record");
+  // verilog_format: on
+
   // verilog_format: off
   a_accepted_members :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +194,7 @@ bind cwk_vce_monitor cwk_vce_monitor_chk #(
   .mon_upd_valid      (mon_upd_valid),
   .mon_upd_verdict    (mon_upd_verdict),
   .mon_lc_counts_final(mon_lc_counts_final),
+  .mon_lc_verdict_wait(mon_lc_verdict_wait),
   .mon_lc_collapse    (mon_lc_collapse),
   .coll_mon_sym_end   (coll_mon_sym_end),
   .mean_shift_v0      (mean_shift_v0),

@@ -153,6 +153,7 @@ module tb_cwk_vce_ctrl;
   logic                           ing_lc_sym_start;
   line_set_t                      ing_lc_sym_valid;
   logic                           mon_lc_counts_final;
+  logic                           mon_lc_verdict_wait;
   line_set_t                      mon_lc_collapse;
   logic                           upd_lc_pass_done;
   line_set_t                      upd_lc_cleared;
@@ -163,6 +164,7 @@ module tb_cwk_vce_ctrl;
   logic         [ TONE_CNT_W-1:0] ing_lc_sym_tone_count;
   logic         [   SYMBOL_W-1:0] ing_lc_sym_index;
   logic                           upd_lc_busy;
+  logic                           ing_lc_pass_seen;
   line_set_t                      lc_reg_fold;
   logic                           lc_upd_fold_start;
   logic         [     LINE_W-1:0] lc_upd_fold_line;
@@ -258,11 +260,13 @@ module tb_cwk_vce_ctrl;
     .ing_lc_sym_epoch      (epoch_q),
     .store_lc_epoch        (epoch_q),
     .mon_lc_counts_final   (mon_lc_counts_final),
+    .mon_lc_verdict_wait   (mon_lc_verdict_wait),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_lc_pass_done),
     .upd_lc_cleared        (upd_lc_cleared),
     .upd_lc_batch_done     (upd_lc_batch_done),
     .upd_lc_busy           (upd_lc_busy),
+    .ing_lc_pass_seen      (ing_lc_pass_seen),
     .lc_reg_state          (lc_reg_state),
     .lc_reg_mask           (lc_reg_mask),
     .lc_reg_pending        (lc_reg_pending),
@@ -347,8 +351,11 @@ module tb_cwk_vce_ctrl;
   logic [           2:0] l_cmd_op;
   logic [          15:0] l_cmd_lines;
 
-  // fold model: the fold set, the start request and the line being folded
+  // fold model: the fold set, the noted fold, the start request and the
+  // line being folded
   logic [          15:0] l_fold;
+  bit                    l_fold_wait;
+  bit                    l_fold_pair;
   bit                    l_fold_start;
   logic [    LINE_W-1:0] l_fold_line;
   logic [          15:0] l_fold_active;
@@ -659,6 +666,8 @@ module tb_cwk_vce_ctrl;
     l_cmd_op      = '0;
     l_cmd_lines   = '0;
     l_fold        = '0;
+    l_fold_wait   = 1'b0;
+    l_fold_pair   = 1'b0;
     l_fold_start  = 1'b0;
     l_fold_line   = '0;
     l_fold_active = '0;
@@ -896,9 +905,12 @@ module tb_cwk_vce_ctrl;
         if (l_state[i] == S_JOINING && state_next[i] == S_IDLE) clear_next[i] = 1'b1;
       end
 
-      // fold set: entered from ACTIVE to FROZEN. At a fold boundary with no
-      // pass running its lowest line is taken, and folded over the other
-      // ACTIVE and FROZEN lines when they are two or more.
+      // fold set: entered from ACTIVE to FROZEN. A fold boundary notes its
+      // lowest line and the other ACTIVE and FROZEN lines. Once no verdict is
+      // on its way the line is taken, unless a pass has been seen since the
+      // boundary's first beat or runs now, and folded when the other lines
+      // are two or more. The command check of the decision cycle still sees
+      // the taken line in the set.
       fold_after = l_fold;
       for (int i = 0; i < NUM_LINES; i++) begin
         if (l_state[i] == S_ACTIVE && state_next[i] == S_FROZEN) fold_after[i] = 1'b1;
@@ -906,33 +918,37 @@ module tb_cwk_vce_ctrl;
       fold_offset = int'(ing_lc_sym_index) % (1 << m_sync_log2);
       fold_go     = 1'b0;
       fold_held   = '0;
-      if (ing_lc_sym_start && fold_offset != 0 && fold_offset % 8 == 0 && fold_after != '0 &&
-          !upd_lc_busy && !l_fold_start) begin
+      if (l_fold_wait && !mon_lc_verdict_wait) begin
+        l_fold_wait = 1'b0;
+        if (!ing_lc_pass_seen && !upd_lc_busy) begin
+          fold_after[l_fold_line] = 1'b0;
+          fold_held[l_fold_line]  = 1'b1;
+          fold_go                 = l_fold_pair;
+        end
+      end
+      fold_held = fold_held | fold_after | l_folding;
+      if (fold_go) begin
+        l_folding = 16'(1) << l_fold_line;
+      end else if (upd_lc_pass_done) begin
+        l_folding = '0;
+      end
+      if (ing_lc_sym_start && fold_offset != 0 && fold_offset % 8 == 0 && fold_after != '0) begin
         fold_line  = 0;
         fold_set_a = '0;
         while (!fold_after[fold_line]) fold_line++;
-        fold_after[fold_line] = 1'b0;
         for (int i = 0; i < NUM_LINES; i++) begin
           if (i != fold_line && (state_next[i] == S_ACTIVE || state_next[i] == S_FROZEN)) begin
             fold_set_a[i] = 1'b1;
           end
         end
-        if ($countones(fold_set_a) >= 2) begin
-          fold_go              = 1'b1;
-          fold_held[fold_line] = 1'b1;
-          l_fold_line          = LINE_W'(fold_line);
-          l_fold_active        = fold_set_a;
-          l_fold_tones         = ing_lc_sym_tone_count;
-        end
+        l_fold_wait   = 1'b1;
+        l_fold_pair   = $countones(fold_set_a) >= 2;
+        l_fold_line   = LINE_W'(fold_line);
+        l_fold_active = fold_set_a;
+        l_fold_tones  = ing_lc_sym_tone_count;
       end
       l_fold_start = fold_go;
       l_fold       = fold_after;
-      fold_held    = fold_held | fold_after | l_folding;
-      if (fold_go) begin
-        l_folding = 16'(1) << fold_line;
-      end else if (upd_lc_pass_done) begin
-        l_folding = '0;
-      end
       if (ing_lc_sym_start) begin
         l_batch = 1'b0;
         for (int i = 0; i < MAX_LINES; i++) begin
@@ -1199,11 +1215,13 @@ module tb_cwk_vce_ctrl;
     ing_lc_sym_start      = 1'b0;
     ing_lc_sym_valid      = '1;
     mon_lc_counts_final   = 1'b1;
+    mon_lc_verdict_wait   = 1'b0;
     mon_lc_collapse       = '0;
     upd_lc_pass_done      = 1'b0;
     upd_lc_cleared        = '0;
     upd_lc_batch_done     = 1'b0;
     upd_lc_busy           = 1'b0;
+    ing_lc_pass_seen      = 1'b0;
     ing_lc_sym_tone_count = TONE_CNT_W'(MAX_TONES);
     ing_lc_sym_index      = 16'd8;
     store_reg_tone_count  = TONE_CNT_W'(MAX_TONES);

@@ -998,6 +998,7 @@ endtask
 // Leave fold
 // ============================================================================
 int                         fold_starts;
+longint                     last_fold_cycle;
 logic      [    LINE_W-1:0] last_fold_line;
 line_set_t                  last_fold_active;
 logic      [TONE_CNT_W-1:0] last_fold_tones;
@@ -1007,6 +1008,7 @@ initial fold_starts = 0;
 always @(posedge clk) begin
   if (rst_n && lc_upd_fold_start) begin
     fold_starts++;
+    last_fold_cycle  = cycle;
     last_fold_line   = lc_upd_fold_line;
     last_fold_active = lc_upd_fold_active;
     last_fold_tones  = lc_upd_fold_tone_count;
@@ -1016,6 +1018,29 @@ end
 task automatic boundary_index(input int index, input line_set_t valid = '1);
   ing_lc_sym_index = SYMBOL_W'(index);
   boundary(valid);
+endtask
+
+// A fold boundary inside the verdict window of the symbol before it. The
+// window is open for wait_cycles from the boundary cycle, and the verdict can
+// start a pass as it closes.
+task automatic boundary_verdict(input int index, input int wait_cycles, input bit pass_starts,
+                                output longint at);
+  ing_lc_sym_index = SYMBOL_W'(index);
+  @(negedge clk);
+  if (!lc_ing_sym_ready) fail("boundary driven while not ready");
+  at                  = cycle;
+  ing_lc_sym_start    = 1'b1;
+  ing_lc_sym_valid    = '1;
+  mon_lc_verdict_wait = wait_cycles > 0;
+  for (int n = 1; n <= 6; n++) begin
+    @(negedge clk);
+    ing_lc_sym_start    = 1'b0;
+    mon_lc_counts_final = n > 3;
+    if (n == wait_cycles) begin
+      mon_lc_verdict_wait = 1'b0;
+      upd_lc_busy         = pass_starts;
+    end
+  end
 endtask
 
 task automatic expect_fold(input string what, input int starts, input int line,
@@ -1036,8 +1061,9 @@ task automatic expect_no_fold(input string what, input int index, input int star
 endtask
 
 task automatic t_fold();
-  int starts;
-  int tones;
+  int     starts;
+  int     tones;
+  longint at;
 
   apply_reset();
   clear_events();
@@ -1069,14 +1095,28 @@ task automatic t_fold();
   expect_no_fold("period 256", 259, starts, 32'h0006);
   expect_no_fold("period 256", 1024, starts, 32'h0006);
 
-  // lowest line first, over the ACTIVE and FROZEN lines, masked or not
+  // a verdict on its way at the boundary that starts a pass as it arrives,
+  // and a pass seen since the boundary's first beat: both defer the fold
+  boundary_verdict(256 + 16, 3, 1'b1, at);
+  expect_eq("no fold start behind a verdict that starts a pass", fold_starts, starts);
+  read_expect(A_LINE_FOLD, 32'h0006);
+  upd_lc_busy      = 1'b0;
+  ing_lc_pass_seen = 1'b1;
+  boundary_verdict(256 + 24, 0, 1'b0, at);
+  expect_eq("no fold start after a pass seen since the first beat", fold_starts, starts);
+  read_expect(A_LINE_FOLD, 32'h0006);
+  ing_lc_pass_seen = 1'b0;
+
+  // lowest line first, over the ACTIVE and FROZEN lines, masked or not,
+  // decided once a verdict that starts no pass has arrived
   line_cmd(OP_MASK, 16'h0001);
   idle(2);
   tones                 = (MAX_TONES > 77) ? 77 : MAX_TONES;
   ing_lc_sym_tone_count = TONE_CNT_W'(tones);
-  boundary_index(256 + 40);
-  idle(2);
+  boundary_verdict(256 + 40, 4, 1'b0, at);
+  idle(1);
   expect_fold("fold at offset 40", starts + 1, 1, 16'h000D, tones);
+  expect_eq("fold start after the verdict window", last_fold_cycle, at + 5);
   read_expect(A_LINE_FOLD, 32'h0004);
   expect_eq("masked line out of the effective set", lc_all_effective, 16'h0008);
   ing_lc_sym_tone_count = TONE_CNT_W'(MAX_TONES);
@@ -1205,8 +1245,13 @@ function automatic logic [SYMBOL_W-1:0] random_symbol();
   endcase
 endfunction
 
+// The verdict window of the monitor opens two cycles before the counts
+// become final and closes four cycles after, as the end record's summary and
+// verdict pass. A symbol stays open at least seven cycles, so no boundary
+// meets a noted fold.
 task automatic random_environment();
-  int quiet = 0;
+  int quiet  = 0;
+  int window = 0;
   while (!random_stop) begin
     @(negedge clk);
     ing_reg_symbol     = 1'b0;
@@ -1222,10 +1267,16 @@ task automatic random_environment();
     canc_reg_busy      = $urandom_range(1, 0) == 1;
     if (!rst_n) begin
       quiet               = 0;
+      window              = 0;
       mon_lc_counts_final = 1'b1;
+      mon_lc_verdict_wait = 1'b0;
       continue;
     end
     if ($urandom_range(19, 0) == 0) upd_lc_busy = !upd_lc_busy;
+    if ($urandom_range(19, 0) == 0) ing_lc_pass_seen = !ing_lc_pass_seen;
+    if (quiet == 2) window = 6;
+    mon_lc_verdict_wait = window > 0;
+    if (window > 0) window--;
 
     ing_reg_malformed = $urandom_range(15, 0) == 0;
     ef_reg_overrun    = $urandom_range(15, 0) == 0;
@@ -1255,7 +1306,7 @@ task automatic random_environment();
         ing_reg_symbol        = 1'b1;
         ing_lc_sym_tone_count = TONE_CNT_W'($urandom_range(MAX_TONES, 1));
         ing_lc_sym_valid      = ($urandom_range(3, 0) == 0) ? 16'($urandom) : '1;
-        quiet                 = $urandom_range(4, 1);
+        quiet                 = $urandom_range(10, 7);
       end
     end
   end
@@ -1265,6 +1316,8 @@ task automatic random_environment();
   upd_lc_cleared    = '0;
   upd_lc_batch_done = 1'b0;
   upd_lc_busy       = 1'b0;
+  ing_lc_pass_seen  = 1'b0;
+  mon_lc_verdict_wait = 1'b0;
 endtask
 
 task automatic random_access();

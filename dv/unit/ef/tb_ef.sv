@@ -58,6 +58,7 @@ module tb_ef;
   logic                           mon_upd_valid;
   verdict_t                       mon_upd_verdict;
   logic                           mon_lc_counts_final;
+  logic                           mon_lc_verdict_wait;
   line_set_t                      mon_lc_collapse;
   line_stats_t   [ MAX_LINES-1:0] mon_reg_stats;
 
@@ -99,6 +100,7 @@ module tb_ef;
     .mon_upd_valid      (mon_upd_valid),
     .mon_upd_verdict    (mon_upd_verdict),
     .mon_lc_counts_final(mon_lc_counts_final),
+    .mon_lc_verdict_wait(mon_lc_verdict_wait),
     .mon_lc_collapse    (mon_lc_collapse),
     .mon_reg_stats      (mon_reg_stats)
   );
