@@ -52,8 +52,9 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
    R14    Minor      A collapse on the last tones misses the next symbol's mask    The next symbol waits until the collapse counts are final     Monitor unit test of a crossing on the last tone, top-level
                                                                                                                                                  tests robust and collapse_last_tone
    R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.98 symbols
-   S1     Serious    A line that drops out of a join batch blocks the batch or     A row not in the completing symbol's sets is left out of the  Updater unit test of the completing pass; model self-test.
-                     later rejoins with raw sums                                   completion test and its partial sums are zeroed               Top-level test join_collapse
+   S1     Serious    A line that drops out of a join batch blocks the batch or     A line that has left the batch is left out of the completion  Updater unit test of the completing pass; model self-test.
+                     later rejoins with raw sums                                   test and its partial sums are zeroed. A JOINING line outside  Top-level tests join_collapse and join_clear_incomplete
+                                                                                   the symbol's sets still needs a full record
    S2     Serious    REJOIN after an aborted join applies partial sums to the in-  REJOIN is refused while a line's clear is pending, and a      Line controller unit test of the refusal, updater unit test
                      service lines                                                 pending clear starts a pass without an accepted sync          of clear-only passes; top-level test join_collapse
    S3     Serious    An impulse on the first sync symbol after a restart seeds     After a restart the average is seeded with the lowest of the  Monitor unit test of an impulse on the first symbol after a
@@ -77,8 +78,10 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
                                                                                    lifts it by about 0.7 dB
    L1     Serious    The line and set of a fold depend on the cycle in which the   A fold starts only at a fold boundary, at symbol offsets in   Model self-test of fold boundaries, line controller unit
                      previous pass ended, which the reference model cannot see     the sync period that are nonzero multiples of 8               test; top-level test robust
-   L2     Serious    A fold started at a sync boundary, or one that runs into the  Fold boundaries lie 8 or more symbols from every sync         Model self-test of fold boundaries at sync periods 16 and
-                     next sync symbol, makes that sync symbol overrun              symbol                                                        256
+   L2     Serious    A fold started at a sync boundary, or one that runs into the  With consecutive indices fold boundaries lie 8 or more        Model self-test of fold boundaries at sync periods 16 and
+                     next sync symbol, makes that sync symbol overrun              symbols from every sync symbol. A fold is taken only when a   256; line controller unit test; top-level tests
+                                                                                   sync symbol in its place would not overrun, and only after    fold_after_sync and fold_after_seed_row
+                                                                                   the verdicts on their way
    L3     Minor      The leave changes each remaining line's direct gain by the    None in the fold, which writes no tap. FEQ tracking removes   None
                      product of its entries with the leaving line                  the error, and the specification states it
    L4     Minor      A FROZEN line left out of the fold rejoins 14 dB worse than   FROZEN lines are folded with the ACTIVE ones                  Model self-test of a FROZEN line inside the fold set;
@@ -115,10 +118,10 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
 The rules below came from the second reading of the plan and are part of the
 specification (interface Sections 7.4, 8.3 and 8.7).
 
-- A row that is not in the completing sync symbol's effective and joining
-  sets is left out of the batch's completion test, and its partial sums are
-  zeroed in the completing pass, so a line that left the batch returns with
-  no partial sums.
+- A line that has left the batch is left out of the batch's completion test,
+  and its partial sums are zeroed in the completing pass, so it returns with
+  no partial sums. A JOINING line outside the completing sync symbol's sets is
+  still counted.
 - REJOIN and JOIN are refused with CMD_ERROR while a line's row and column
   clear is pending, and a pending clear starts a pass even without an accepted
   sync symbol.
