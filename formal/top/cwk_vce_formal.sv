@@ -911,6 +911,7 @@ module cwk_vce_formal
 
       // With two lines a fold never has two other lines to fold, so no fold
       // pass starts and its sweeps and datapath stay idle.
+      assert (!u_dut.u_line_ctrl.fold_pair_q);
       assert (!u_dut.u_line_ctrl.fold_start_q);
       assert (!u_dut.u_updater.fold_q);
       assert (!u_dut.u_updater.u_seq.coef_sweep_q);
