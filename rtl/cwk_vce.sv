@@ -460,6 +460,7 @@ module cwk_vce
     .upd_lc_cleared        (upd_lc_cleared),
     .upd_lc_batch_done     (upd_lc_batch_done),
     .upd_lc_busy           (upd_lc_busy),
+    // the boundary symbol's overrun flag, a pass seen since its first beat
     .ing_lc_pass_seen      (ing_ef_pass_seen),
     .lc_reg_state          (lc_reg_state),
     .lc_reg_mask           (lc_reg_mask),
