@@ -682,20 +682,20 @@ rows take bit k.
 The pass completes the batch when, after its record update, every row in the
 sync symbol's effective and joining sets and every line that is JOINING at
 the end of the sync symbol has a complete record, or when it is the 48th pass
-of the batch that can update the records (three Walsh periods). The end of
-the sync symbol is the one that fixes the clear set (Section 7.4). A JOINING
-line that is not set in the sync symbol's line-valid mask is not in its
-joining set and contributes nothing, so it keeps the batch running until a
-later sync symbol completes its record or the batch reaches its 48th pass. A
-line that has left the batch by the end of the sync symbol is not counted.
-These are the passes of well-formed sync symbols that end with some line
-JOINING, including a pass that only clears, counted from the batch start. The
-second case bounds a batch whose row the impulse gate keeps refusing on some
-Walsh indices, for example when the joiners' pilots make an in-service line's
-error energy alternate by more than the margin. In a completing pass, the
-joining entries of every row whose record is not complete are written as zero
-when the row is in the sync symbol's effective or joining set or its record is
-not empty, so no row keeps partial sums. Entries between two effective lines
+of the batch that can update the records (three Walsh periods). These are the
+passes of well-formed sync symbols that end with some line JOINING, including
+a pass that only clears, counted from the batch start. The second case bounds
+a batch whose row the impulse gate keeps refusing on some Walsh indices, for
+example when the joiners' pilots make an in-service line's error energy
+alternate by more than the margin. The end of the sync symbol is the one that
+fixes the clear set (Section 7.4), so a line that has left the batch by then
+is not counted. A JOINING line that is not set in the sync symbol's line-valid
+mask is not in its joining set and contributes nothing, so it keeps the batch
+running until a later sync symbol completes its record or the batch reaches
+its 48th pass. In a completing pass, the joining entries of every row whose
+record is not complete are written as zero when the row is in the sync
+symbol's effective or joining set or its record is not empty, so no row keeps
+partial sums in its joining entries. Entries between two effective lines
 take the tracking step of Section 8.4 with BATCH_SHIFT while a batch runs.
 
 The records and the completion follow the order of sync symbols and batch
