@@ -269,8 +269,8 @@ set is formed only after the previous symbol has left the lanes.
 
 The line controller keeps the fold set (LINE_FOLD) in a register. A line
 enters it in the cycle it goes from ACTIVE to FROZEN, by LEAVE at a boundary
-or by a collapse, and leaves it only when its fold is taken at a fold
-boundary. Reset clears it.
+or by a collapse, and leaves it only when its fold is taken, a few cycles
+after a fold boundary. Reset clears it.
 
 A boundary is a fold boundary when its symbol index modulo 2^SYNC_LOG2 is a
 nonzero multiple of 8. The index is taken from the order entry that the
@@ -297,7 +297,8 @@ sync symbol overrun. When the fold is taken, L leaves the fold set, and with
 two or more lines in A a fold pass is requested. Otherwise the next line
 waits for a later fold boundary. No boundary falls between a noted fold and
 its decision, because a symbol takes far longer than four cycles to reach
-its end record.
+its end record, and the controller's checker asserts both this and the
+four-cycle bound.
 
 JOIN and REJOIN are refused for a line in the fold set and for the line of
 the running fold pass. The controller holds that line from the request until
