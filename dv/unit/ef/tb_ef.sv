@@ -580,7 +580,8 @@ module tb_ef;
 
     if (!rst_n) begin
       if (ef_store_wr_en !== 1'b0 || ef_mon_valid !== 1'b0 || mon_upd_valid !== 1'b0 ||
-          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1 || mon_lc_collapse !== '0) begin
+          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1 || mon_lc_collapse !== '0 ||
+          mon_lc_verdict_wait !== 1'b0) begin
         fail("outputs not at reset values during reset");
       end
       model_reset();
