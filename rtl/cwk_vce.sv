@@ -137,7 +137,7 @@ module cwk_vce
   logic                  lc_reg_leave_disorder;
   logic                  lc_reg_join_done;
   line_set_t             lc_mon_clear;
-  logic                  lc_mon_batch_live;
+  line_set_t             lc_mon_batch_lines;
   logic                  lc_upd_batch_start;
   line_set_t             lc_reg_fold;
   logic                  lc_upd_fold_start;
@@ -167,6 +167,7 @@ module cwk_vce
   logic                  mon_upd_valid;
   verdict_t              mon_upd_verdict;
   logic                  mon_lc_counts_final;
+  logic                  mon_lc_verdict_wait;
   line_set_t             mon_lc_collapse;
   line_stats_t [MAX_LINES-1:0] mon_reg_stats;
 
@@ -379,7 +380,7 @@ module cwk_vce
     .lc_mon_joining     (lc_all_joining),
     .lc_mon_batch       (lc_all_batch),
     .lc_mon_clear       (lc_mon_clear),
-    .lc_mon_batch_live  (lc_mon_batch_live),
+    .lc_mon_batch_lines (lc_mon_batch_lines),
     .ing_mon_sym_start  (ing_lc_sym_start),
     .ing_mon_tone_count (ing_all_sym_tone_count),
     .canc_mon_res_valid (canc_all_res_valid),
@@ -389,6 +390,7 @@ module cwk_vce
     .mon_upd_valid      (mon_upd_valid),
     .mon_upd_verdict    (mon_upd_verdict),
     .mon_lc_counts_final(mon_lc_counts_final),
+    .mon_lc_verdict_wait(mon_lc_verdict_wait),
     .mon_lc_collapse    (mon_lc_collapse),
     .mon_reg_stats      (mon_reg_stats)
   );
@@ -452,11 +454,14 @@ module cwk_vce
     .ing_lc_sym_epoch      (ing_lc_sym_epoch),
     .store_lc_epoch        (store_ing_epoch),
     .mon_lc_counts_final   (mon_lc_counts_final),
+    .mon_lc_verdict_wait   (mon_lc_verdict_wait),
     .mon_lc_collapse       (mon_lc_collapse),
     .upd_lc_pass_done      (upd_store_pass_done),
     .upd_lc_cleared        (upd_lc_cleared),
     .upd_lc_batch_done     (upd_lc_batch_done),
     .upd_lc_busy           (upd_lc_busy),
+    // the boundary symbol's overrun flag, a pass seen since its first beat
+    .ing_lc_pass_seen      (ing_ef_pass_seen),
     .lc_reg_state          (lc_reg_state),
     .lc_reg_mask           (lc_reg_mask),
     .lc_reg_pending        (lc_reg_pending),
@@ -469,7 +474,7 @@ module cwk_vce
     .lc_reg_cmd_error      (lc_reg_cmd_error),
     .lc_reg_leave_disorder (lc_reg_leave_disorder),
     .lc_mon_clear          (lc_mon_clear),
-    .lc_mon_batch_live     (lc_mon_batch_live),
+    .lc_mon_batch_lines    (lc_mon_batch_lines),
     .lc_upd_batch_start    (lc_upd_batch_start),
     .lc_upd_fold_start     (lc_upd_fold_start),
     .lc_upd_fold_line      (lc_upd_fold_line),

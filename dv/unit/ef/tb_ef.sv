@@ -58,6 +58,7 @@ module tb_ef;
   logic                           mon_upd_valid;
   verdict_t                       mon_upd_verdict;
   logic                           mon_lc_counts_final;
+  logic                           mon_lc_verdict_wait;
   line_set_t                      mon_lc_collapse;
   line_stats_t   [ MAX_LINES-1:0] mon_reg_stats;
 
@@ -89,7 +90,7 @@ module tb_ef;
     .lc_mon_joining     (lc_joining),
     .lc_mon_batch       (lc_batch),
     .lc_mon_clear       ('0),
-    .lc_mon_batch_live  (1'b0),
+    .lc_mon_batch_lines ('0),
     .ing_mon_sym_start  (sym_start),
     .ing_mon_tone_count (sym_tone_count),
     .canc_mon_res_valid (res_valid),
@@ -99,6 +100,7 @@ module tb_ef;
     .mon_upd_valid      (mon_upd_valid),
     .mon_upd_verdict    (mon_upd_verdict),
     .mon_lc_counts_final(mon_lc_counts_final),
+    .mon_lc_verdict_wait(mon_lc_verdict_wait),
     .mon_lc_collapse    (mon_lc_collapse),
     .mon_reg_stats      (mon_reg_stats)
   );
@@ -578,7 +580,8 @@ module tb_ef;
 
     if (!rst_n) begin
       if (ef_store_wr_en !== 1'b0 || ef_mon_valid !== 1'b0 || mon_upd_valid !== 1'b0 ||
-          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1 || mon_lc_collapse !== '0) begin
+          ef_reg_overrun !== 1'b0 || mon_lc_counts_final !== 1'b1 || mon_lc_collapse !== '0 ||
+          mon_lc_verdict_wait !== 1'b0) begin
         fail("outputs not at reset values during reset");
       end
       model_reset();
