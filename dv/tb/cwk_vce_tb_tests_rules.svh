@@ -19,6 +19,7 @@ localparam int RULES_HOST_TONES = 6;
 localparam int RULES_FILL_FROM = 4;
 localparam int RULES_FILL_TO = 300;
 localparam int RULES_FILL_TONE = 1000;
+localparam line_set_t RULES_SWEEP_FOLDED = line_set_t'(16'h1FFF);
 
 // An 8-tone pass or fold ends within a few thousand cycles on an idle
 // block, so a pass the design dropped is reported soon.
@@ -195,6 +196,140 @@ task automatic test_fold_after_seed_row();
     $display("fold boundary %0d idle cycles behind a seeding row: PASS_COUNT %0d", gap, passes);
   end
   next_symbol = base + 41;
+endtask
+
+// ============================================================================
+// Fold boundary swept across the last commit write of a pass
+// ============================================================================
+// Lines 0 to 12 leave, so the fold set lasts for many folds, and the gate is
+// seeded for lines 13 to 15. Each trial sends a sync symbol with accepted
+// rows and offers the fold boundary 8 symbols later so that its first beat is
+// accepted offset cycles after the pass's last commit write. The fold starts
+// at that boundary exactly when the first beat comes one or more cycles after
+// the write.
+task automatic rules_fold_trial(input int unsigned tones, input int offset,
+                                input longint unsigned delay, output longint unsigned last_in,
+                                output longint unsigned first_in,
+                                output longint unsigned pass_end, output bit folded);
+  /*verilator no_inline_task*/
+  int unsigned        sync;
+  int unsigned        boundary;
+  int unsigned        last_word;
+  int                 epoch_before;
+  logic        [31:0] fold_before;
+  logic        [31:0] fold_after;
+  tuser_in_t          user;
+  bit                 last_seen;
+  bit                 watched;
+
+  last_word = (tones - 1) * COEF_STRIDE + COEF_WORDS - 1;
+  reg_read(REG_LINE_FOLD, fold_before);
+  if (fold_before[15:0] == '0) fail("the fold set is empty before the trial");
+  epoch_before = cwk_model_epoch();
+  sync         = sync_symbol();
+  boundary     = sync + 8;
+  next_symbol  = boundary + 1;
+  last_in      = 0;
+  first_in     = 0;
+  pass_end     = 0;
+  last_seen    = 1'b0;
+  watched      = 1'b0;
+  fork
+    send_symbol(sync, tones, ALL_LINES, DATA_PILOT);
+    begin
+      wait (last_seen || watched);
+      @(negedge tb.clk);
+      while (tb.cycle + 1 < last_in + delay + longint'(offset)) @(negedge tb.clk);
+      send_symbol(boundary, tones, ALL_LINES, DATA_RANDOM);
+    end
+    begin
+      for (int n = 0; n < SWEEP_WATCH && (first_in == 0 || pass_end == 0); n++) begin
+        @(negedge tb.clk);
+        user = tb.s_axis_tuser;
+        if (tb.s_axis_tvalid === 1'b1 && tb.s_axis_tready === 1'b1) begin
+          if (tb.s_axis_tlast === 1'b1 && int'(user.symbol) == int'(sync)) begin
+            last_in   = tb.cycle;
+            last_seen = 1'b1;
+          end
+          if (int'(user.symbol) == int'(boundary) && user.tone == 0 && user.group == 0 &&
+              first_in == 0) begin
+            first_in = tb.cycle;
+          end
+        end
+        if (last_seen && pass_end == 0 && tb.coef_ram_wr_en === 1'b1 &&
+            int'(tb.coef_ram_wr_addr) == int'(last_word)) begin
+          pass_end = tb.cycle;
+        end
+      end
+      watched = 1'b1;
+    end
+  join
+  wait_traffic();
+  wait_pass_done(RULES_PASS_BOUND);
+  repeat (COVER_SETTLE) @(posedge tb.clk);
+  reg_read(REG_LINE_FOLD, fold_after);
+  folded = fold_after != fold_before;
+  if (cwk_model_epoch() != epoch_before + 1 + int'(folded)) begin
+    fail($sformatf("sync %0d: %0d passes, a fold %0d", sync, cwk_model_epoch() - epoch_before,
+                   folded));
+  end
+  check_coef_image(tones);
+endtask
+
+task automatic test_fold_pass_end_sweep();
+  /*verilator no_inline_task*/
+  int unsigned     tones;
+  int              hits        [SWEEP_EARLY+SWEEP_LATE+1];
+  int              offset_seen;
+  longint unsigned delay;
+  longint unsigned last_in;
+  longint unsigned first_in;
+  longint unsigned pass_end;
+  bit              folded;
+
+  if (NUM_LINES != 16) begin
+    fail("the sweep needs 16 lines");
+    return;
+  end
+  tones = 16;
+  rules_bring_up(tones, ALL_LINES);
+  next_symbol = 17;
+  line_cmd(CMD_LEAVE, RULES_SWEEP_FOLDED);
+  send_symbol(2, tones, ALL_LINES, DATA_RANDOM);
+  wait_traffic();
+  seed_gate_pilots(tones);
+  foreach (hits[i]) hits[i] = 0;
+
+  // pass length with the boundary well after it
+  rules_fold_trial(tones, 4000, 0, last_in, first_in, pass_end, folded);
+  if (pass_end == 0 || !folded) fail("calibration: no pass end, or no fold after it");
+  delay = pass_end - last_in;
+  $display("pass ends %0d cycles after the sync symbol's last beat", delay);
+
+  for (int offset = -SWEEP_EARLY; offset <= SWEEP_LATE; offset++) begin
+    for (int attempt = 0; attempt < SWEEP_TRIES && hits[offset+SWEEP_EARLY] == 0; attempt++) begin
+      rules_fold_trial(tones, offset, delay, last_in, first_in, pass_end, folded);
+      if (first_in == 0 || pass_end == 0) begin
+        fail($sformatf("offset %0d: first beat or pass end not seen", offset));
+        break;
+      end
+      offset_seen = int'(first_in) - int'(pass_end);
+      $display("RESULT fold_pass_end_sweep offset=%0d first_beat=%0d pass_end=%0d folded=%0d",
+               offset_seen, first_in, pass_end, folded);
+      if (folded != (offset_seen >= 1)) begin
+        fail($sformatf(
+             "fold boundary %0d cycles after the pass's last commit write: fold %0d, rule %0d",
+             offset_seen, folded, offset_seen >= 1));
+      end
+      if (offset_seen >= -SWEEP_EARLY && offset_seen <= SWEEP_LATE) begin
+        hits[offset_seen+SWEEP_EARLY]++;
+      end
+      if (offset_seen != offset) delay = pass_end - last_in;
+    end
+  end
+  foreach (hits[i]) begin
+    if (hits[i] == 0) fail($sformatf("offset %0d never placed", i - SWEEP_EARLY));
+  end
 endtask
 
 // ============================================================================
@@ -566,6 +701,7 @@ task automatic dispatch_rules(input string name, output bit found);
   case (name)
     "fold_after_sync":       test_fold_after_sync();
     "fold_after_seed_row":   test_fold_after_seed_row();
+    "fold_pass_end_sweep":   test_fold_pass_end_sweep();
     "join_clear_incomplete": test_join_clear_incomplete();
     "stream_pause_in_tone":  test_stream_pause_in_tone();
     "host_high_words":       test_host_high_words();
