@@ -187,6 +187,20 @@ checks every egress beat in every test.
                            its acceptance cycle
    timing_cmd_error        EVENT_STATUS read 2 to 6 cycles after a refused LINE_CMD, CMD_ERROR from
                            the third cycle, irq from the fourth
+   fold_after_sync         Fold boundary right behind a sync symbol with accepted rows (indices 64 and
+                           72), the sync symbol's pass runs and the fold starts at the next fold boundary
+   fold_after_seed_row     Fold boundary 0 to 40 idle cycles behind a sync symbol with no accepted row,
+                           the fold starts at that boundary
+   fold_pass_end_sweep     A fold boundary's first beat placed from 8 cycles before to 8 after a pass's
+                           last commit write, the fold against the rule at the ports
+   join_clear_incomplete   A pass that only clears, on a sync symbol whose mask leaves out a joiner with
+                           an incomplete record, the joiner stays JOINING until its record is complete
+   stream_pause_in_tone    Pauses of 600, 5,000 and 20,000 cycles between beats of one tone
+   host_high_words         Host writes and reads of the words at or above W, kept through traffic and a
+                           pass
+   host_read_write_pass    A host read in the free cycle after a tone, then a host write, while a pass
+                           waits for a coefficient read slot
+   host_write_long_fill    A host write behind a zero fill of 17,760 words, written after the fill
    ======================  ================================================================================
 
 The test target counts a run as passed when it prints its pass line and no
