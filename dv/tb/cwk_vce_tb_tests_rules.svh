@@ -397,7 +397,7 @@ task automatic test_join_clear_incomplete();
   wait_traffic();
   case_state(RULES_STAYER, LINE_JOINING, "boundary after the pass that only clears");
   case_event(EVENT_JOIN_DONE, 1'b0, "boundary after the pass that only clears");
-  case_entries_cleared_tones(line_set_t'(1 << RULES_LEAVER), RULES_JOIN_TONES);
+  rules_entries_cleared(line_set_t'(1 << RULES_LEAVER), RULES_JOIN_TONES);
   check_coef_image(RULES_JOIN_TONES);
 
   // the batch completes by the record or by the pass bound
@@ -431,7 +431,7 @@ task automatic test_join_clear_incomplete();
 endtask
 
 // Entries of rows and columns of lines over the first tones that are not zero
-task automatic case_entries_cleared_tones(input line_set_t lines, input int unsigned tones);
+task automatic rules_entries_cleared(input line_set_t lines, input int unsigned tones);
   /*verilator no_inline_task*/
   int unsigned saved;
   saved      = case_tones;
