@@ -386,6 +386,7 @@ void cwk_core_reset(void) {
   cwk_m.ctrl = 0;
   cwk_m.tone_count = (uint32_t)cwk_m.max_tones;
   cwk_m.tone_count_cur = (uint32_t)cwk_m.max_tones;
+  cwk_m.tone_count_use = (uint32_t)cwk_m.max_tones;
   cwk_m.sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
   cwk_m.sym_sync_log2 = CWK_VCE_SYNC_PERIOD_RESET;
   cwk_m.pilot_shift = CWK_VCE_PILOT_SHIFT_RESET;

@@ -183,6 +183,7 @@ typedef struct {
   uint32_t ctrl;
   uint32_t tone_count;
   uint32_t tone_count_cur;
+  uint32_t tone_count_use;     /* applied at the last boundary */
   uint32_t sync_log2;
   uint32_t pilot_shift;
   uint32_t pilot_seed;
@@ -267,6 +268,7 @@ typedef struct {
 
   /* timing confirmations */
   int fill_unconfirmed;
+  uint32_t fill_from;
   uint32_t fill_target;
   int host_unconfirmed;
   int host_rdata_unsure;

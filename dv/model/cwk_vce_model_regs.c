@@ -269,7 +269,7 @@ static void cwk_host_access(uint32_t data) {
       cwk_m.host_rdata_unsure = 1;
     }
     if (ram == 0 && cwk_m.fill_unconfirmed &&
-        addr >= cwk_m.tone_count_cur * (uint32_t)cwk_m.coef_stride &&
+        addr >= cwk_m.fill_from * (uint32_t)cwk_m.coef_stride &&
         addr < cwk_m.fill_target * (uint32_t)cwk_m.coef_stride) {
       cwk_m.host_rdata_unsure = 1;
     }
@@ -295,11 +295,15 @@ void cwk_core_zero_fill_done(void) {
   }
 }
 
+/* Only a count above the one applied at the last boundary is zero-filled,
+   from that count up. Any other count is offered from the next cycle, so a
+   first beat accepted after the access phase takes it on an idle block. */
 static void cwk_tone_count_write(uint32_t value) {
   cwk_m.tone_count = value;
-  if (value > cwk_m.tone_count_cur) {
-    cwk_zero_fill(cwk_m.tone_count_cur, value);
+  if (value > cwk_m.tone_count_use) {
+    cwk_zero_fill(cwk_m.tone_count_use, value);
     cwk_m.fill_unconfirmed = 1;
+    cwk_m.fill_from = cwk_m.tone_count_use;
     cwk_m.fill_target = value;
   } else {
     cwk_m.tone_count_cur = value;

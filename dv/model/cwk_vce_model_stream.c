@@ -280,6 +280,7 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   cwk_m.exp_tone = 0;
   cwk_m.exp_group = 0;
   cwk_m.sym_tone_count = (int)cwk_m.tone_count_cur;
+  cwk_m.tone_count_use = cwk_m.tone_count_cur;
   cwk_m.sym_sync_log2 = cwk_m.sync_log2;
   cwk_m.sym_feq_en = (int)(cwk_m.ctrl & 1u);
   cwk_m.sym_effective = cwk_m.effective;

@@ -367,7 +367,7 @@ void cwk_core_port_write(int ram, uint32_t addr, const uint32_t *word) {
     if (addr == last && burst) {
       if (cwk_m.fill_unconfirmed &&
           cwk_m.fill_target >= (uint32_t)cwk_m.pass_tones &&
-          cwk_m.tone_count_cur < (uint32_t)cwk_m.pass_tones) {
+          cwk_m.fill_from < (uint32_t)cwk_m.pass_tones) {
         cwk_core_error("pass end at cycle %lld not told from the zero fill",
                        (long long)cwk_m.cycle);
       }

@@ -666,7 +666,9 @@ static void test_update(void) {
  * ============================================================================ */
 
 static void test_host(void) {
+  static const int zero[16] = {0};
   svBitVecVal word[4];
+  svBitVecVal kept[4];
   int data;
 
   cwk_model_init(16, 64, 1, 1, 21);
@@ -690,9 +692,11 @@ static void test_host(void) {
   CHECK_EQ("host tap last", cwk_model_apb_write(0x064, 0, 0xF), 0);
   cwk_model_host_done();
 
-  /* lower, then raise: the added tones are zeroed */
+  /* lower, a boundary, then raise: the added tones are zeroed */
   CHECK_EQ("lower", cwk_model_apb_write(0x010, 32, 0xF), 0);
   CHECK_EQ("cur lower", reg_read(0x018), 32);
+  push_symbol(1, 0, 0xFFFF, 32, 4, zero, zero);
+  CHECK_EQ("lower drained", drain(), 0);
   CHECK_EQ("raise", cwk_model_apb_write(0x010, 40, 0xF), 0);
   CHECK_EQ("cur unknown", cwk_model_apb_read(0x018, &data), 2);
   CHECK_EQ("raise held", cwk_model_apb_write(0x010, 48, 0xF), 2);
@@ -705,6 +709,15 @@ static void test_host(void) {
   CHECK_EQ("beyond W kept", (word[0] | word[1]) != 0, 1);
   cwk_model_ram_read(0, 31 * 64, word);
   CHECK_EQ("below kept", (word[0] | word[1]) != 0, 1);
+
+  /* lower and raise with no boundary between: 32 stays in use, no fill */
+  cwk_model_ram_read(0, 20 * 64, kept);
+  CHECK_EQ("lower again", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  CHECK_EQ("raise within use", cwk_model_apb_write(0x010, 24, 0xF), 0);
+  CHECK_EQ("cur within use", reg_read(0x018), 24);
+  CHECK_EQ("no fill", reg_read(0x014) & 1, 0);
+  cwk_model_ram_read(0, 20 * 64, word);
+  CHECK_EQ("tone in use kept", memcmp(word, kept, sizeof word), 0);
   CHECK_EQ("model errors", cwk_model_error_count(), 0);
 }
 
