@@ -341,7 +341,10 @@ module cwk_vce_tb_tests;
       polls++;
     end while (status[STATUS_ZERO_FILL] && polls < POLL_LIMIT);
     if (status[STATUS_ZERO_FILL]) fail("zero fill never ended");
-    if (count > tone_count) cwk_model_zero_fill_done();
+
+    // A write fills when it rises above the count of the last boundary,
+    // which can lie below the count written before it.
+    cwk_model_zero_fill_done();
     tone_count = count;
   endtask
 
