@@ -48,7 +48,7 @@ function automatic int count_model_fill();
   int mask;
   void'(cwk_model_apb_read_mask(int'(REG_STATUS), data, mask));
   if (!mask[STATUS_ZERO_FILL]) return -1;
-  return data[STATUS_ZERO_FILL];
+  return int'(data[STATUS_ZERO_FILL]);
 endfunction
 
 // Lines in service on random taps and coefficients over tones, with a

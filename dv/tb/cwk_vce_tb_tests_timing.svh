@@ -210,7 +210,7 @@ longint unsigned latency_commit_first;
 longint unsigned latency_commit_last;
 
 function automatic longint unsigned latency_key(input int unsigned symbol, input int unsigned tone);
-  return (longint'(symbol & 32'hFFFF) << 12) | longint'(tone);
+  return (longint'(16'(symbol)) << 12) | longint'(tone);
 endfunction
 
 task automatic latency_log_start();
@@ -237,7 +237,7 @@ function automatic void latency_sample();
 
   if (tb.s_axis_tvalid === 1'b1) begin
     user = tb.s_axis_tuser;
-    key  = latency_key(user.symbol, user.tone);
+    key  = latency_key(int'(user.symbol), int'(user.tone));
     if (user.group == 0 && !latency_log.exists(key)) begin
       entry         = '{default: 0};
       entry.offered = tb.cycle;
@@ -250,7 +250,7 @@ function automatic void latency_sample();
   end
   if (tb.m_axis_tvalid === 1'b1 && tb.m_axis_tready === 1'b1) begin
     out = tb.m_axis_tuser;
-    key = latency_key(out.in.symbol, out.in.tone);
+    key = latency_key(int'(out.in.symbol), int'(out.in.tone));
     if (latency_log.exists(key)) begin
       if (out.bypass) latency_log[key].bypass = 1'b1;
       if (int'(out.in.group) == NUM_BEATS - 1) begin
@@ -276,7 +276,7 @@ endfunction
 // Whether a tone's later beats came within the limits of the latency bound
 function automatic bit latency_conforms(input latency_tone_t entry);
   for (int unsigned g = 1; g < NUM_BEATS; g++) begin
-    if (entry.offset[g] > latency_beat_limit(g)) return 1'b0;
+    if (entry.offset[g] > longint'(latency_beat_limit(g))) return 1'b0;
   end
   return 1'b1;
 endfunction
@@ -298,13 +298,13 @@ task automatic latency_judge(input string what, input int unsigned symbol, outpu
     entry = latency_log[k];
     if (entry.bypass || !entry.done || !latency_conforms(entry)) continue;
     judged++;
-    if (entry.last_out - entry.first > worst) worst = int'(entry.last_out - entry.first);
-    if (entry.last_out - entry.first > LATENCY_LIMIT) begin
+    if (entry.last_out - entry.first > longint'(worst)) worst = int'(entry.last_out - entry.first);
+    if (entry.last_out - entry.first > longint'(LATENCY_LIMIT)) begin
       fail($sformatf(
            "%s: symbol %0d tone %0d took %0d cycles, first beat in cycle %0d, beats 1 to 3 at +%0d +%0d +%0d",
            what,
            k >> 12,
-           k & 12'hFFF,
+           k % 4096,
            entry.last_out - entry.first,
            entry.first,
            entry.offset[1],
@@ -474,7 +474,8 @@ task automatic test_latency_cut_symbol();
       @(negedge tb.clk);
       accepted = tb.cycle;
       for (int unsigned n = 0; n < stop; n++) begin
-        latency_push_at(cut[n], (n == 0) ? accepted + 1 : accepted + ((n % 2) ? 16 : 17), accepted);
+        latency_push_at(cut[n], (n == 0) ? accepted + 1 : accepted + ((n % 2 != 0) ? 16 : 17),
+                        accepted);
       end
 
       // the next symbol, tone 0 at the pattern, the other tones back to back
