@@ -187,6 +187,16 @@ checks every egress beat in every test.
                            its acceptance cycle
    timing_cmd_error        EVENT_STATUS read 2 to 6 cycles after a refused LINE_CMD, CMD_ERROR from
                            the third cycle, irq from the fourth
+   tone_count_lower_raise  TONE_COUNT lowered from the 16 in use to 8 and raised to 12 with no boundary
+                           between: no zero fill, STATUS bit 0 low, tones 8 to 11 keep their coefficients
+   tone_count_fill_stream  TONE_COUNT lowered to 8 and raised to 96 while a 16-tone symbol is halfway in,
+                           8-tone symbols during the fill, every fill write only to tones 16 to 95
+   tone_count_lower_cycle  TONE_COUNT lowered from 10 to 6, a 6-tone symbol accepted 0 to 4 cycles after
+                           the access phase and TONE_COUNT_CUR read in the cycle after it
+   latency_commit_meet     A data symbol 0 to 228 idle cycles behind a sync symbol, so that its tone 0
+                           meets the commit of tone 0, latency of every tone (limit 96)
+   latency_cut_symbol      A symbol cut short without TLAST after tone 4 or 5, the next one at once with
+                           beats 1 to 3 back to back, at +17/+35/+52 and at the limits (limit 96)
    ======================  ================================================================================
 
 The test target counts a run as passed when it prints its pass line and no

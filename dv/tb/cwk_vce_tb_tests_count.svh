@@ -131,7 +131,7 @@ endtask
 // count applies, run beside it. The fill is long enough that every one of
 // their boundaries comes before its last write. Then 96-tone symbols
 // follow, tones 8 to 15 with the coefficients they had.
-task automatic test_tone_count_fill_traffic();
+task automatic test_tone_count_fill_stream();
   /*verilator no_inline_task*/
   longint unsigned        start;
   longint unsigned        last_first;
@@ -290,7 +290,7 @@ task automatic dispatch_count(input string name, output bit found);
   found = 1'b1;
   case (name)
     "tone_count_lower_raise":  test_tone_count_lower_raise();
-    "tone_count_fill_traffic": test_tone_count_fill_traffic();
+    "tone_count_fill_stream":  test_tone_count_fill_stream();
     "tone_count_lower_cycle":  test_tone_count_lower_cycle();
     default:                   found = 1'b0;
   endcase
