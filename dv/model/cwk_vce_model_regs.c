@@ -296,15 +296,20 @@ void cwk_core_zero_fill_done(void) {
 }
 
 /* Only a count above the one applied at the last boundary is zero-filled,
-   from that count up. Any other count is offered from the next cycle, so a
-   first beat accepted after the access phase takes it on an idle block. */
+   from that count up, and not the count already offered. While the fill
+   runs, a boundary applies no tone that it zeroes. Any other count is
+   offered from the next cycle, so a first beat accepted after the access
+   phase takes it on an idle block. */
 static void cwk_tone_count_write(uint32_t value) {
   cwk_m.tone_count = value;
-  if (value > cwk_m.tone_count_use) {
+  if (value > cwk_m.tone_count_use && value != cwk_m.tone_count_cur) {
     cwk_zero_fill(cwk_m.tone_count_use, value);
     cwk_m.fill_unconfirmed = 1;
     cwk_m.fill_from = cwk_m.tone_count_use;
     cwk_m.fill_target = value;
+    if (cwk_m.tone_count_cur > cwk_m.tone_count_use) {
+      cwk_m.tone_count_cur = cwk_m.tone_count_use;
+    }
   } else {
     cwk_m.tone_count_cur = value;
   }

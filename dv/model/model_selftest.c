@@ -669,6 +669,7 @@ static void test_host(void) {
   static const int zero[16] = {0};
   svBitVecVal word[4];
   svBitVecVal kept[4];
+  int malformed;
   int data;
 
   cwk_model_init(16, 64, 1, 1, 21);
@@ -718,6 +719,27 @@ static void test_host(void) {
   CHECK_EQ("no fill", reg_read(0x014) & 1, 0);
   cwk_model_ram_read(0, 20 * 64, word);
   CHECK_EQ("tone in use kept", memcmp(word, kept, sizeof word), 0);
+
+  /* 24 in use and 40 filled and offered: 40 again fills nothing, 36 fills
+     from 24 up, and a boundary during that fill applies 24 */
+  push_symbol(2, 0, 0xFFFF, 24, 4, zero, zero);
+  CHECK_EQ("24 drained", drain(), 0);
+  malformed = reg_read(0x0A4);
+  CHECK_EQ("raise to fill", cwk_model_apb_write(0x010, 40, 0xF), 0);
+  cwk_model_zero_fill_done();
+  CHECK_EQ("fill again", cwk_model_apb_write(0x010, 40, 0xF), 0);
+  CHECK_EQ("fill again cur", reg_read(0x018), 40);
+  CHECK_EQ("offered no fill", reg_read(0x014) & 1, 0);
+  memset(kept, 0x5A, sizeof kept);
+  cwk_model_ram_write(0, 30 * 64, kept);
+  CHECK_EQ("raise under offered", cwk_model_apb_write(0x010, 36, 0xF), 0);
+  cwk_model_ram_read(0, 30 * 64, word);
+  CHECK_EQ("refilled", (int)(word[0] | word[1] | word[2] | word[3]), 0);
+  push_symbol(3, 0, 0xFFFF, 24, 4, zero, zero);
+  CHECK_EQ("boundary in fill", drain(), 0);
+  CHECK_EQ("boundary in fill well formed", reg_read(0x0A4), malformed);
+  cwk_model_zero_fill_done();
+  CHECK_EQ("cur after refill", reg_read(0x018), 36);
   CHECK_EQ("model errors", cwk_model_error_count(), 0);
 }
 
