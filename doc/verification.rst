@@ -193,6 +193,8 @@ checks every egress beat in every test.
                            8-tone symbols during the fill, every fill write only to tones 16 to 95
    tone_count_lower_cycle  TONE_COUNT lowered from 10 to 6, a 6-tone symbol accepted 0 to 4 cycles after
                            the access phase and TONE_COUNT_CUR read in the cycle after it
+   tone_count_refill       TONE_COUNT 200 filled and offered over 16 in use, then 150: tones 16 to 149
+                           zeroed again while 16-tone symbols run, tones 150 to 199 kept
    latency_commit_meet     A data symbol 0 to 228 idle cycles behind a sync symbol, so that its tone 0
                            meets the commit of tone 0, latency of every tone (limit 96)
    latency_cut_symbol      A symbol cut short without TLAST after tone 4 or 5, the next one at once with

@@ -6,6 +6,8 @@ localparam int unsigned COUNT_USE = 16;
 localparam int unsigned COUNT_LOW = 8;
 localparam int unsigned COUNT_BACK = 12;
 localparam int unsigned COUNT_FILLED = 96;
+localparam int unsigned COUNT_OFFERED = 200;
+localparam int unsigned COUNT_REFILLED = 150;
 localparam int unsigned COUNT_LOW_SYMBOLS = 3;
 localparam int unsigned COUNT_MAGNITUDE = 4096;
 localparam int unsigned COUNT_WATCH = 1000;
@@ -197,6 +199,73 @@ task automatic test_tone_count_fill_stream();
 endtask
 
 // ============================================================================
+// A fill under a higher count already filled and offered
+// ============================================================================
+// With 16 tones in use, 200 is written and filled, and software loads
+// coefficients for tones 16 to 199. Before any boundary takes 200, 150 is
+// written. It rises above the 16 in use, so tones 16 to 149 are zeroed
+// again, and while that fill runs the boundaries apply 16, never the 200
+// offered before, so 16-tone symbols run beside it. Then 150-tone symbols
+// find tones 16 to 149 zero, and tones 150 to 199 keep their words.
+task automatic test_tone_count_refill();
+  /*verilator no_inline_task*/
+  int unsigned            high;
+  int unsigned            middle;
+  int unsigned            tone;
+  int unsigned            outside;
+  logic            [31:0] status;
+
+  high   = min_int(COUNT_OFFERED, MAX_TONES);
+  middle = min_int(COUNT_REFILLED, MAX_TONES / 2);
+  if (middle <= COUNT_USE) begin
+    fail("the refill test needs more than 32 tones");
+    return;
+  end
+  count_bring_up(COUNT_USE);
+  backdoor_taps(high, TAPS_RANDOM);
+  reg_write(REG_TONE_COUNT, 32'(high));
+  if (last_slverr) fail($sformatf("TONE_COUNT %0d refused", high));
+  count_wait_fill();
+  reg_read(REG_TONE_COUNT_CUR, status);
+  backdoor_coefs(high, COUNT_MAGNITUDE);
+
+  count_log_start();
+  reg_write(REG_TONE_COUNT, 32'(middle));
+  if (last_slverr) fail($sformatf("TONE_COUNT %0d refused", middle));
+  send_data_symbols(COUNT_LOW_SYMBOLS, COUNT_USE, ALL_LINES, DATA_RANDOM);
+  tb.u_src.wait_idle();
+  reg_observe(REG_STATUS, status);
+  if (!status[STATUS_ZERO_FILL]) fail("the zero fill ended before the last 16-tone symbol");
+  wait_traffic();
+  count_wait_fill();
+  count_logging = 1'b0;
+
+  outside = 0;
+  foreach (count_writes[n]) begin
+    tone = count_writes[n].address / COEF_STRIDE;
+    if (tone < COUNT_USE || tone >= middle ||
+        count_writes[n].address % COEF_STRIDE >= COEF_WORDS || count_writes[n].data !== '0) begin
+      outside++;
+      if (outside <= IMAGE_REPORTS) begin
+        fail($sformatf("fill write to tone %0d word %0d in cycle %0d, data %032h", tone,
+                       count_writes[n].address % COEF_STRIDE, count_writes[n].cycle,
+                       count_writes[n].data));
+      end
+    end
+  end
+  if (count_writes.size() != (middle - COUNT_USE) * COEF_WORDS) begin
+    fail($sformatf("%0d fill writes, %0d expected", count_writes.size(),
+                   (middle - COUNT_USE) * COEF_WORDS));
+  end
+  reg_read(REG_TONE_COUNT_CUR, status);
+  reg_read(REG_MALFORMED_COUNT, status);
+
+  send_data_symbols(1, middle, ALL_LINES, DATA_RANDOM);
+  wait_traffic();
+  check_coef_image(high);
+endtask
+
+// ============================================================================
 // Cycle in which a lowered count applies
 // ============================================================================
 // With 10 tones in use, TONE_COUNT 6 is written with its access phase in
@@ -292,6 +361,7 @@ task automatic dispatch_count(input string name, output bit found);
     "tone_count_lower_raise":  test_tone_count_lower_raise();
     "tone_count_fill_stream":  test_tone_count_fill_stream();
     "tone_count_lower_cycle":  test_tone_count_lower_cycle();
+    "tone_count_refill":       test_tone_count_refill();
     default:                   found = 1'b0;
   endcase
 endtask
