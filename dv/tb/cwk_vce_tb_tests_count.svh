@@ -80,6 +80,31 @@ task automatic count_wait_fill();
   cwk_model_zero_fill_done();
 endtask
 
+// Every logged write must be a zero to words 0 to W-1 of tones from..to-1,
+// W writes for each of these tones
+task automatic count_check_fill(input int unsigned from, input int unsigned to);
+  /*verilator no_inline_task*/
+  int unsigned tone;
+  int unsigned outside;
+
+  outside = 0;
+  foreach (count_writes[n]) begin
+    tone = count_writes[n].address / COEF_STRIDE;
+    if (tone < from || tone >= to || count_writes[n].address % COEF_STRIDE >= COEF_WORDS ||
+        count_writes[n].data !== '0) begin
+      outside++;
+      if (outside <= IMAGE_REPORTS) begin
+        fail($sformatf("fill write to tone %0d word %0d in cycle %0d, data %032h", tone,
+                       count_writes[n].address % COEF_STRIDE, count_writes[n].cycle,
+                       count_writes[n].data));
+      end
+    end
+  end
+  if (count_writes.size() != (to - from) * COEF_WORDS) begin
+    fail($sformatf("%0d fill writes, %0d expected", count_writes.size(), (to - from) * COEF_WORDS));
+  end
+endtask
+
 // ============================================================================
 // Lower, then raise within the count in use
 // ============================================================================
@@ -138,8 +163,6 @@ task automatic test_tone_count_fill_stream();
   longint unsigned        start;
   longint unsigned        last_first;
   int unsigned            high;
-  int unsigned            tone;
-  int unsigned            outside;
   logic            [31:0] status;
 
   high = min_int(COUNT_FILLED, MAX_TONES);
@@ -172,24 +195,7 @@ task automatic test_tone_count_fill_stream();
   count_wait_fill();
   count_logging = 1'b0;
 
-  // the fill writes zero to words 0 to W-1 of the added tones and no other
-  outside = 0;
-  foreach (count_writes[n]) begin
-    tone = count_writes[n].address / COEF_STRIDE;
-    if (tone < COUNT_USE || tone >= high || count_writes[n].address % COEF_STRIDE >= COEF_WORDS ||
-        count_writes[n].data !== '0) begin
-      outside++;
-      if (outside <= IMAGE_REPORTS) begin
-        fail($sformatf("fill write to tone %0d word %0d in cycle %0d, data %032h", tone,
-                       count_writes[n].address % COEF_STRIDE, count_writes[n].cycle,
-                       count_writes[n].data));
-      end
-    end
-  end
-  if (count_writes.size() != (high - COUNT_USE) * COEF_WORDS) begin
-    fail($sformatf("%0d fill writes, %0d expected", count_writes.size(),
-                   (high - COUNT_USE) * COEF_WORDS));
-  end
+  count_check_fill(COUNT_USE, high);
   reg_read(REG_TONE_COUNT_CUR, status);
   reg_read(REG_MALFORMED_COUNT, status);
 
@@ -211,8 +217,6 @@ task automatic test_tone_count_refill();
   /*verilator no_inline_task*/
   int unsigned            high;
   int unsigned            middle;
-  int unsigned            tone;
-  int unsigned            outside;
   logic            [31:0] status;
 
   high   = min_int(COUNT_OFFERED, MAX_TONES);
@@ -240,23 +244,7 @@ task automatic test_tone_count_refill();
   count_wait_fill();
   count_logging = 1'b0;
 
-  outside = 0;
-  foreach (count_writes[n]) begin
-    tone = count_writes[n].address / COEF_STRIDE;
-    if (tone < COUNT_USE || tone >= middle ||
-        count_writes[n].address % COEF_STRIDE >= COEF_WORDS || count_writes[n].data !== '0) begin
-      outside++;
-      if (outside <= IMAGE_REPORTS) begin
-        fail($sformatf("fill write to tone %0d word %0d in cycle %0d, data %032h", tone,
-                       count_writes[n].address % COEF_STRIDE, count_writes[n].cycle,
-                       count_writes[n].data));
-      end
-    end
-  end
-  if (count_writes.size() != (middle - COUNT_USE) * COEF_WORDS) begin
-    fail($sformatf("%0d fill writes, %0d expected", count_writes.size(),
-                   (middle - COUNT_USE) * COEF_WORDS));
-  end
+  count_check_fill(COUNT_USE, middle);
   reg_read(REG_TONE_COUNT_CUR, status);
   reg_read(REG_MALFORMED_COUNT, status);
 
