@@ -341,7 +341,10 @@ module cwk_vce_tb_tests;
       polls++;
     end while (status[STATUS_ZERO_FILL] && polls < POLL_LIMIT);
     if (status[STATUS_ZERO_FILL]) fail("zero fill never ended");
-    if (count > tone_count) cwk_model_zero_fill_done();
+
+    // A write fills when it rises above the count of the last boundary,
+    // which can lie below the count written before it.
+    cwk_model_zero_fill_done();
     tone_count = count;
   endtask
 
@@ -571,6 +574,7 @@ module cwk_vce_tb_tests;
   `include "cwk_vce_tb_tests_cover2.svh"
   `include "cwk_vce_tb_tests_timing.svh"
   `include "cwk_vce_tb_tests_rules.svh"
+  `include "cwk_vce_tb_tests_count.svh"
 
   // ==========================================================================
   // Dispatch
@@ -657,6 +661,7 @@ module cwk_vce_tb_tests;
         if (!found) dispatch_cover2(name, found);
         if (!found) dispatch_timing(name, found);
         if (!found) dispatch_rules(name, found);
+        if (!found) dispatch_count(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
