@@ -63,6 +63,34 @@ value from the boundary cycle on and changes only at a boundary, so the line
 controller's fold test and the error former's Walsh index use the same
 period as the ingress sync check.
 
+The port gate sets the registered ready for the next cycle, so that a first
+beat is accepted only when it will not wait in admission for a commit or for
+the symbol ready. After a tone's last beat inside a symbol the gate keeps
+ready low until the next beat is on the port and then decides from that
+beat's TUSER and the framing state. A beat of tone 0, group 0 with a new index
+cuts the symbol short. Once every earlier beat has been admitted, the ingress
+sends the cut symbol's end marker from the framing state (``frame_closed_q``
+marks it sent), and the beat then waits at the port for ``lc_ing_sym_ready``
+as a first beat behind TLAST does. Behind TLAST and inside a tone the gate
+predicts the opener from the last accepted beat, as tone 0 of a new symbol. A
+cut inside a tone is therefore seen only in admission, where it sends the
+marker itself and waits.
+
+The gate takes a commit of a tone as pending in the next cycle when the store
+shows it pending, or when the updater requests it and none is pending. A first
+beat of that tone is then held at the port. A first beat accepted before the
+request is covered by ``ing_store_commit_hold``, which is high while a group-0
+beat of the requested tone is at the port, in the skid entry or waiting in
+admission, and keeps the store from taking the request as pending. The beat
+is admitted, and the commit then waits for its tone to leave flight, so a
+commit can wait for the admission of such a beat as well as for its flight.
+The hold is low while admission waits for anything but the lanes, that is for
+egress credit or for ``lc_ing_sym_ready``, whose wait can depend on the
+running pass. A first beat then waits for a commit only under egress
+backpressure or behind a cut inside a tone.
+The commit test in admission also guards the epoch of a tone whose source
+changed a stalled beat.
+
 2.2 Slots
 ---------
 
@@ -144,8 +172,9 @@ bus.
 The in-flight set holds at most three tones, entered by
 ``ing_store_flight_start`` and left by ``canc_store_flight_end``. The updater
 raises ``upd_store_commit_req`` with the tone and keeps it up until
-``store_upd_commit_gnt``. The store registers the request as pending, which
-holds the tone's first beat at the ingress, and grants it in the first cycle in
+``store_upd_commit_gnt``. The store registers the request as pending in a
+cycle in which ``ing_store_commit_hold`` is low, which holds the tone's first
+beat at the port, and grants it in the first cycle in
 which the tone is not in flight, counting a flight start in that same cycle.
 The updater drives its COEF_WORDS coefficient writes in the cycles after the
 grant, one a cycle, and its tap writes (FEQ tracking) in the same window. The

@@ -284,10 +284,14 @@ starts an update pass.
 
 A symbol ends at a beat with TLAST, or just before a beat of tone 0 and group 0
 whose symbol index differs from the current symbol's, which then starts the
-next symbol. A symbol whose first beat is not tone 0, group 0 is malformed from
-its first beat. So a missing beat, an extra beat, an early or missing TLAST, a
-wrong tone or group, a changed mask or index, or a false sync flag never
-misaligns later symbols.
+next symbol. When such a beat follows the last beat of a tone, the ingress
+holds it at the port with s_axis_tready low, ends the cut symbol and accepts
+the beat as it would a first beat behind TLAST (Section 7.1). A beat that cuts
+a symbol short inside a tone can be accepted at once and then waits in the
+ingress for the end of the cut symbol. A symbol whose first beat is not tone 0,
+group 0 is malformed from its first beat. So a missing beat, an extra beat, an
+early or missing TLAST, a wrong tone or group, a changed mask or index, or a
+false sync flag never misaligns later symbols.
 
 Symbol indices need not be consecutive. The tone count N and the FEQ enable
 in force are latched at each symbol boundary.
@@ -304,12 +308,14 @@ symbol's line-valid mask. Reset puts every line in IDLE and clears every mask
 bit. Lines at or above NUM_LINES stay IDLE and are never effective.
 
 The symbol boundary is the cycle in which the first beat of a symbol passes
-the ingress checks. It is exactly the cycle after the beat's acceptance at the
-port when the previous symbol ended with TLAST, every beat of the earlier
-symbols has been accepted at the egress port and no update pass runs. It is
-never the acceptance cycle itself, and it comes later while the lanes finish
-earlier tones, the previous symbol's collapse counts are not yet final, the
-egress order buffer is full or a commit of tone 0 is pending. The effective
+the ingress checks. The ingress holds the first beat at the port, with
+s_axis_tready low, while the lanes finish earlier tones, while the previous
+symbol's collapse counts are not yet final and while a commit of tone 0 is
+pending (Section 8.5). This applies behind TLAST and behind the last beat of a
+tone whose symbol the first beat cuts short (Section 6). The boundary is then
+exactly the cycle after the beat's acceptance when every beat of the earlier
+symbols has been accepted at the egress port, and later while the egress
+order buffer is full. It is never the acceptance cycle itself. The effective
 set is formed at the boundary and holds for the whole symbol.
 
 7.2 Commands
@@ -620,8 +626,14 @@ tone is in flight from the cycle its first beat passes the ingress checks until
 the canceller issues its last coefficient read or abandons it. A commit of tone
 t writes all of its coefficient words on consecutive cycles and starts only in
 a cycle in which t is not in flight. While a commit of t is pending, the first
-beat of tone t is held at the ingress. So every tone reads its taps and
-coefficients from one epoch.
+beat of tone t is held at the port with s_axis_tready low, so it is accepted
+at the earliest in the second cycle after the commit's last write. A commit of
+t requested while a first beat of t has been accepted and has not yet passed
+the checks becomes pending only after the beat has passed them, and it then
+waits until t leaves flight. The exceptions are a first beat that waits for
+a free egress order entry and a beat behind the first beat of a symbol cut
+short inside a tone (Section 6). There the commit becomes pending and the beat
+waits for it. So every tone reads its taps and coefficients from one epoch.
 
 A tone's epoch tag is fixed when its first beat passes the checks. While pass
 E+1 runs, the tag is E+1 if the tone has already been committed in this pass
@@ -972,8 +984,8 @@ word or resource is given in the table below.
    TONE_SCALE access phase in the boundary that activates a line  The write is accepted
    Host write and canceller read of one coefficient word          The host write waits until the tone leaves flight
    Host write to a tone read but not committed by the pass        The host write waits for the commit
-   Commit pending and first beat of the same tone                 The beat is held until the commit ends
-   Commit ready and first beat of the tone in the same cycle      The beat passes, the commit waits for the tone
+   Commit pending and first beat of the same tone                 The beat waits at the port until the commit ends
+   Commit requested for an accepted first beat not yet checked    The beat passes, the commit waits for the tone
    Error buffer write and host tap write in one cycle             The error write goes first
    HOST_CMD while an access is busy                               Refused with PSLVERR
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
@@ -1007,10 +1019,16 @@ Beats inside the block are lost. RAM contents are kept but are not trusted.
 13 Timing
 =========
 
-The latency of a tone runs from the acceptance of its first ingress beat to
-the acceptance of its last egress beat with egress ready. It is at most 96
-cycles when beats 1, 2 and 3 of the tone are accepted at most 34, 49 and 64
-cycles after beat 0, which includes back-to-back beats and full-load pacing of
-one beat every 17.5 cycles. The canceller needs 4G - 1 lane cycles per beat and
-one free cycle per tone, so 2,048 tones of 16 lines use 124,928 of the
-143,750 cycles of a symbol at 575 MHz. The measured figures are in the README.
+The latency of a tone runs from the acceptance of its first ingress beat to the
+acceptance of its last egress beat with egress ready. It is at most 96 cycles
+when beats 1, 2 and 3 of the tone are accepted at most 34, 49 and 64 cycles
+after beat 0, which includes back-to-back beats and full-load pacing of one
+beat every 17.5 cycles. The ingress decides from the offered beat itself
+whether to accept the beat that follows the last beat of a tone inside a
+symbol, so s_axis_tready is low in the first cycle that beat is offered. While
+a commit of tone 0 is pending, the same holds for every beat inside a symbol.
+So a first beat waits inside the block for a commit only in the cases that
+Section 8.5 names, and none behind a tone's last beat waits for the end of a
+symbol it cuts short. The canceller needs 4G-1 lane cycles per beat and one
+free cycle per tone, so 2,048 tones of 16 lines use 124,928 of the 143,750
+cycles of a symbol at 575 MHz. The measured figures are in the README.

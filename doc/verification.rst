@@ -328,8 +328,8 @@ into every top-level test. The results below were measured by ``make formal``.
    epoch_bmc       BMC           50     50 cycles    Epoch ordering from reset, first commit at cycle 25
    stream_prove    k-induction   4      every cycle  Nothing lost or duplicated, order kept
    stream_bmc      BMC           32     32 cycles    Nothing lost or duplicated, from reset
-   progress_prove  k-induction   24     every cycle  A pending commit is granted within 16 cycles
-   progress_bmc    BMC           80     80 cycles    Commit within 16 cycles, from reset
+   progress_prove  k-induction   32     every cycle  A pending commit is granted within 24 cycles
+   progress_bmc    BMC           80     80 cycles    Commit within 24 cycles, from reset
    host_bmc        BMC           42     42 cycles    A host access waits only for the holds of
                                                      Host RAM Access and Access Priorities, and
                                                      completes 1 (write) or 4 (read) cycles after

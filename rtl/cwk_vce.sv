@@ -77,6 +77,7 @@ module cwk_vce
   beat_t                 ing_feq_beat;
   logic                  ing_store_flight_start;
   logic [TONE_W-1:0]     ing_store_flight_tone;
+  logic                  ing_store_commit_hold;
   logic                  ing_egr_push;
   egr_entry_t            ing_egr_entry;
   logic                  ing_lc_sym_start;
@@ -207,6 +208,8 @@ module cwk_vce
     .store_ing_tone_count     (store_ing_tone_count),
     .store_ing_commit_pending (store_ing_commit_pending),
     .store_ing_commit_tone    (store_ing_commit_tone),
+    .upd_ing_commit_req       (upd_store_commit_req),
+    .upd_ing_commit_tone      (upd_store_commit_tone),
     .store_ing_epoch          (store_ing_epoch),
     .store_ing_pass_active    (store_ing_pass_active),
     .store_ing_committed_below(store_ing_committed_below),
@@ -220,6 +223,7 @@ module cwk_vce
     .ing_feq_beat             (ing_feq_beat),
     .ing_store_flight_start   (ing_store_flight_start),
     .ing_store_flight_tone    (ing_store_flight_tone),
+    .ing_store_commit_hold    (ing_store_commit_hold),
     .ing_egr_push             (ing_egr_push),
     .ing_egr_entry            (ing_egr_entry),
     .ing_lc_sym_start         (ing_lc_sym_start),
@@ -323,6 +327,7 @@ module cwk_vce
     .store_upd_tap_rd_valid   (store_upd_tap_rd_valid),
     .upd_store_commit_req     (upd_store_commit_req),
     .upd_store_commit_tone    (upd_store_commit_tone),
+    .ing_store_commit_hold    (ing_store_commit_hold),
     .store_upd_commit_gnt     (store_upd_commit_gnt),
     .upd_store_coef_wr_en     (upd_store_coef_wr_en),
     .upd_store_coef_wr_addr   (upd_store_coef_wr_addr),

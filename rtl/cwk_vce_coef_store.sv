@@ -58,6 +58,7 @@ module cwk_vce_coef_store
   // updater commits
   input  logic                   upd_store_commit_req,
   input  logic [     TONE_W-1:0] upd_store_commit_tone,
+  input  logic                   ing_store_commit_hold,
   output logic                   store_upd_commit_gnt,
   input  logic                   upd_store_coef_wr_en,
   input  logic [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
@@ -115,6 +116,7 @@ module cwk_vce_coef_store
     .canc_store_flight_tone   (canc_store_flight_tone),
     .upd_store_commit_req     (upd_store_commit_req),
     .upd_store_commit_tone    (upd_store_commit_tone),
+    .ing_store_commit_hold    (ing_store_commit_hold),
     .store_upd_commit_gnt     (store_upd_commit_gnt),
     .flight_all_commit_pending(flight_all_commit_pending),
     .flight_all_commit_tone   (flight_all_commit_tone),

@@ -23,6 +23,8 @@ module cwk_vce_ingress
     input logic [TONE_CNT_W-1:0] store_ing_tone_count,
     input logic                  store_ing_commit_pending,
     input logic [    TONE_W-1:0] store_ing_commit_tone,
+    input logic                  upd_ing_commit_req,
+    input logic [    TONE_W-1:0] upd_ing_commit_tone,
     input logic [   EPOCH_W-1:0] store_ing_epoch,
     input logic                  store_ing_pass_active,
     input logic [TONE_CNT_W-1:0] store_ing_committed_below,
@@ -42,6 +44,7 @@ module cwk_vce_ingress
     // flight, order and symbol events
     output logic                        ing_store_flight_start,
     output logic       [    TONE_W-1:0] ing_store_flight_tone,
+    output logic                        ing_store_commit_hold,
     output logic                        ing_egr_push,
     output egr_entry_t                  ing_egr_entry,
     output logic                        ing_lc_sym_start,
@@ -153,6 +156,7 @@ module cwk_vce_ingress
   // admission register. Classification is independent of admission timing,
   // so it runs one stage ahead of the admission decision.
   logic                         frame_open_q;
+  logic                         frame_closed_q;
   logic                         frame_error_q;
   logic                         frame_tone_open_q;
   logic      [    SYMBOL_W-1:0] frame_symbol_q;
@@ -224,7 +228,7 @@ module cwk_vce_ingress
     classified.lanes       = !bypass;
     classified.tone_first  = !bypass && (in_user.group == '0);
     classified.sym_first   = starts;
-    classified.cut         = starts && frame_open_q;
+    classified.cut         = starts && frame_open_q && !frame_closed_q;
     classified.cut_abort   = starts && frame_open_q && frame_tone_open_q;
     classified.cut_count   = starts && frame_open_q && !frame_error_q;
     classified.abort_tone  = !starts && frame_tone_open_q && error_open;
@@ -269,6 +273,7 @@ module cwk_vce_ingress
   class_beat_t admit_beat_q;
   logic        admit_valid_q;
   logic        cut_done_q;
+  logic        close_now;
   logic        marker_now;
   logic        commit_hit;
   logic        free_any;
@@ -277,6 +282,9 @@ module cwk_vce_ingress
   logic        admit_load;
 
   assign marker_now = admit_valid_q && admit_beat_q.cut && !cut_done_q;
+  // The port gate and the commit hold keep a waiting first beat's commit
+  // from becoming pending. This term still guards the epoch of a tone whose
+  // source changed a stalled beat.
   assign commit_hit = store_ing_commit_pending
                       && (store_ing_commit_tone == admit_beat_q.beat.user.tone[TONE_W-1:0]);
   assign free_any = egr_ing_free != '0;
@@ -452,6 +460,7 @@ module cwk_vce_ingress
   assign ing_all_sym_sync_log2 = sym_start ? admit_beat_q.sync_log2 : sym_sync_log2_q;
   assign ing_reg_symbol = sym_start;
   assign ing_reg_malformed           = (marker_now && admit_beat_q.cut_count)
+                                       || (close_now && !frame_error_q)
                                        || (admit && admit_beat_q.first_error);
 
   // ==========================================================================
@@ -459,9 +468,16 @@ module cwk_vce_ingress
   // ==========================================================================
   // A beat that will open a tone or a symbol is accepted only shortly before
   // it can be admitted, so the latency counted from its acceptance stays
-  // bounded when the source runs ahead of the lanes. The opener is predicted
-  // from the last accepted beat. The lane backlog follows the canceller's
-  // schedule in admission time: 4G-1 cycles a beat and one free cycle a tone.
+  // bounded when the source runs ahead of the lanes. The lane backlog
+  // follows the canceller's schedule in admission time: 4G-1 cycles a beat
+  // and one free cycle a tone.
+  //
+  // After a tone's last beat inside a symbol, ready stays low until the next
+  // beat is on the port, and the gate decides from that beat's own TUSER,
+  // because only the beat shows whether it cuts the symbol short. Elsewhere
+  // the opener is predicted from the last accepted beat. A beat held at the
+  // port is stable, so the frame state and the commit state of the cycle
+  // decide its acceptance in the next.
   localparam int BACKLOG_MAX = 2 * (NUM_BEATS * PAIRS_PER_BEAT + 1);
   localparam int BACKLOG_W = $clog2(BACKLOG_MAX + 1);
   localparam int GATE_LEAD = 5;
@@ -474,6 +490,7 @@ module cwk_vce_ingress
   logic                 opens_tone_d;
   logic                 opens_symbol_d;
   logic                 tone_inside;
+  logic                 lanes_near;
 
   assign backlog_drained = (backlog_q != '0) ? backlog_q - BACKLOG_W'(1) : '0;
 
@@ -493,9 +510,52 @@ module cwk_vce_ingress
   assign tone_inside    = (port_accept && (port_beat.user.group == '0))
                           || (skid_valid_q && (skid_beat_q.user.group == '0))
                           || (admit_valid_q && admit_beat_q.tone_first && !admit);
+  assign lanes_near     = !tone_inside && (backlog_d <= BACKLOG_W'(GATE_LEAD));
 
-  assign gate_open_d    = (!opens_tone_d || (!tone_inside && (backlog_d <= BACKLOG_W'(GATE_LEAD))))
-                          && (!opens_symbol_d || lc_ing_sym_ready);
+  // A commit is pending in the next cycle when the store shows it now or the
+  // updater asks while none is pending.
+  logic [TONE_W-1:0] held_tone;
+  logic              commit_zero_next;
+  logic              commit_held_next;
+
+  assign held_tone        = port_beat.user.tone[TONE_W-1:0];
+  assign commit_zero_next = (store_ing_commit_pending && (store_ing_commit_tone == '0))
+                            || (upd_ing_commit_req && !store_ing_commit_pending
+                                && (upd_ing_commit_tone == '0));
+  assign commit_held_next = (store_ing_commit_pending && (store_ing_commit_tone == held_tone))
+                            || (upd_ing_commit_req && !store_ing_commit_pending
+                                && (upd_ing_commit_tone == held_tone));
+
+  // predicted opener
+  logic blind_open;
+
+  always_comb begin
+    if (opens_symbol_d) begin
+      blind_open = lc_ing_sym_ready && lanes_near && !commit_zero_next;
+    end else if (opens_tone_d) begin
+      blind_open = 1'b0;
+    end else begin
+      blind_open = !commit_zero_next;
+    end
+  end
+
+  // beat held at the port
+  logic held;
+  logic held_zero;
+  logic held_closed;
+  logic held_cut;
+  logic held_opens;
+  logic held_open;
+
+  assign held        = s_axis_tvalid && !ready_q;
+  assign held_zero   = (port_beat.user.tone == '0) && (port_beat.user.group == '0);
+  assign held_closed = !frame_open_q || frame_closed_q;
+  assign held_cut    = !held_closed && held_zero && (port_beat.user.symbol != frame_symbol_q);
+  assign held_opens  = port_beat.user.group == '0;
+  assign held_open   = !skid_valid_q && !held_cut && (!held_closed || lc_ing_sym_ready)
+                       && (!held_opens || (lanes_near && !commit_held_next));
+
+  assign gate_open_d = held ? held_open : blind_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,6 +570,47 @@ module cwk_vce_ingress
   end
 
   // ==========================================================================
+  // Close of a symbol cut short at the port
+  // ==========================================================================
+  // A held beat that cuts the open symbol short sends the symbol's end
+  // marker once every earlier beat has been admitted, and waits at the port
+  // for the line controller as behind TLAST.
+  assign close_now = held && held_cut && !skid_valid_q && !admit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_closed_q <= 1'b0;
+    end else if (close_now || admit_load) begin
+      frame_closed_q <= !admit_load;
+    end
+  end
+
+  // ==========================================================================
+  // Commit hold
+  // ==========================================================================
+  // A requested commit is not taken as pending while a first beat of its
+  // tone has been accepted and not yet admitted. The beat then passes and
+  // the commit waits for its tone to leave flight. The hold is dropped while
+  // admission waits for anything but the lanes, so a commit never waits for
+  // egress credit or for the line controller, whose wait can depend on the
+  // pass. A cut inside a tone, accepted before the port could see it, is the
+  // one first beat that then waits for the commit.
+  logic admit_waits_other;
+
+  assign admit_waits_other     = admit_valid_q
+                                 && (!free_tone
+                                     || (admit_beat_q.sym_first && !lc_ing_sym_ready));
+  assign ing_store_commit_hold = !admit_waits_other
+                                 && ((port_accept && (port_beat.user.group == '0)
+                                      && (port_beat.user.tone[TONE_W-1:0] == upd_ing_commit_tone))
+                                     || (skid_valid_q && (skid_beat_q.user.group == '0)
+                                         && (skid_beat_q.user.tone[TONE_W-1:0]
+                                             == upd_ing_commit_tone))
+                                     || (admit_valid_q && admit_beat_q.tone_first
+                                         && (admit_beat_q.beat.user.tone[TONE_W-1:0]
+                                             == upd_ing_commit_tone)));
+
+  // ==========================================================================
   // Slot to the equalizer
   // ==========================================================================
   // A slot leaves with the beat's tap word, RAM_RD_LAT cycles after the read.
@@ -517,7 +618,7 @@ module cwk_vce_ingress
   logic  slot_valid_d;
 
   always_comb begin
-    slot_valid_d            = marker_now
+    slot_valid_d            = marker_now || close_now
                               || (admit && (admit_beat_q.lanes || admit_beat_q.abort_tone
                                             || admit_beat_q.beat.last));
     slot_d.beat = beat_t'(admit_beat_q.beat.data);
@@ -525,7 +626,18 @@ module cwk_vce_ingress
     slot_d.meta.has_beat = !marker_now && admit_beat_q.lanes;
     slot_d.meta.tone = admit_beat_q.beat.user.tone[TONE_W-1:0];
     slot_d.meta.group = admit_beat_q.beat.user.group;
-    if (marker_now) begin
+    if (close_now) begin
+      slot_d.meta.feq_en    = sym_feq_en_q;
+      slot_d.meta.has_beat  = 1'b0;
+      slot_d.meta.tone      = '0;
+      slot_d.meta.group     = '0;
+      slot_d.meta.abort     = frame_tone_open_q;
+      slot_d.meta.sym_end   = 1'b1;
+      slot_d.meta.malformed = 1'b1;
+      slot_d.meta.last      = 1'b0;
+      slot_d.meta.sync      = frame_sync_q;
+      slot_d.meta.symbol    = frame_symbol_q;
+    end else if (marker_now) begin
       slot_d.meta.abort     = admit_beat_q.cut_abort;
       slot_d.meta.sym_end   = 1'b1;
       slot_d.meta.malformed = 1'b1;

@@ -19,6 +19,7 @@ module cwk_vce_store_flight
   // commit handshake
   input  logic              upd_store_commit_req,
   input  logic [TONE_W-1:0] upd_store_commit_tone,
+  input  logic              ing_store_commit_hold,
   output logic              store_upd_commit_gnt,
 
   // lock state
@@ -104,7 +105,9 @@ module cwk_vce_store_flight
                           || (ing_store_flight_start && (ing_store_flight_tone == pending_tone_q));
   assign store_upd_commit_gnt = pending_q && !burst_q && !pending_in_flight;
 
-  assign pending_load = upd_store_commit_req && !pending_q;
+  // A request waits while the ingress holds a first beat of its tone that
+  // was accepted before the commit could hold it at the port.
+  assign pending_load = upd_store_commit_req && !pending_q && !ing_store_commit_hold;
   assign burst_last = burst_q && (burst_word_q == LANE_CYCLE_W'(COEF_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -33,7 +33,7 @@ prove: timeout 1200
 flight_prove: depth 20
 epoch_prove: depth 20
 stream_prove: depth 4
-progress_prove: depth 24
+progress_prove: depth 32
 bmc: mode bmc
 bmc: timeout 1200
 epoch_bmc: depth 50
@@ -61,6 +61,7 @@ cutpoint w:u_dut.u_canceller.u_out.round_y w:u_dut.u_error_former.energy_sum_s3 
 stream: cutpoint w:u_dut.canc_all_res_valid w:u_dut.canc_all_res w:u_dut.canc_ing_lanes_free w:u_dut.lc_ing_sym_ready
 stream: cutpoint w:u_dut.store_ing_commit_pending w:u_dut.store_ing_commit_tone w:u_dut.store_ing_epoch w:u_dut.store_ing_pass_active
 stream: cutpoint w:u_dut.store_ing_committed_below w:u_dut.store_ing_tone_count w:u_dut.reg_all_cfg
+stream: cutpoint w:u_dut.upd_store_commit_req w:u_dut.upd_store_commit_tone
 # epoch: verdicts, symbol gate, egress credit, error writes and line sets free
 epoch: cutpoint w:u_dut.mon_upd_valid w:u_dut.mon_upd_verdict w:u_dut.lc_ing_sym_ready w:u_dut.egr_ing_free
 epoch: cutpoint w:u_dut.ef_store_wr_en w:u_dut.ef_store_wr_addr w:u_dut.lc_all_effective w:u_dut.canc_all_res_valid w:u_dut.canc_all_res

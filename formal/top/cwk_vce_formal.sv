@@ -50,8 +50,11 @@ module cwk_vce_formal
   localparam int ENTRIES_MAX = EGR_DEPTH + 1;
   localparam int FLIGHT_MAX = 3;
   localparam int FLIGHT_W = 3;
+  // A commit can wait for a first beat of its tone accepted just before its
+  // request, which waits in admission for the lanes, and then for that
+  // tone's flight.
 `ifndef CWK_VCE_FORMAL_COMMIT_BOUND
-  `define CWK_VCE_FORMAL_COMMIT_BOUND 16
+  `define CWK_VCE_FORMAL_COMMIT_BOUND 24
 `endif
   localparam int COMMIT_BOUND = `CWK_VCE_FORMAL_COMMIT_BOUND;
   // A host access waits only for the holds the specification names, and

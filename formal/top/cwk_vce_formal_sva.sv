@@ -83,7 +83,7 @@ module cwk_vce_formal_sva
   // sizes a commit wait depends on the source's pacing and on the pass's free
   // read slots, so there it only catches a commit that never ends.
   localparam bit PROOF_SIZE = NUM_LINES <= 2 && MAX_TONES <= 4;
-  localparam int COMMIT_BOUND = PROOF_SIZE ? 16 : 4096;
+  localparam int COMMIT_BOUND = PROOF_SIZE ? 24 : 4096;
   // A host access waits only for the holds the specification names, and
   // then completes after its own fixed latency.
   localparam int HOST_WRITE_LAT = 1;

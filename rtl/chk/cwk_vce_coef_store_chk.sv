@@ -50,6 +50,7 @@ module cwk_vce_coef_store_chk
   input logic                   store_upd_tap_rd_valid,
   input logic                   upd_store_commit_req,
   input logic [     TONE_W-1:0] upd_store_commit_tone,
+  input logic                   ing_store_commit_hold,
   input logic                   store_upd_commit_gnt,
   input logic                   upd_store_coef_wr_en,
   input logic [COEF_ADDR_W-1:0] upd_store_coef_wr_addr,
@@ -187,7 +188,8 @@ module cwk_vce_coef_store_chk
 
   a_commit_pending_seen :
   assert property (
-    upd_store_commit_req && !store_ing_commit_pending |=> store_ing_commit_pending
+    upd_store_commit_req && !store_ing_commit_pending && !ing_store_commit_hold
+    |=> store_ing_commit_pending
                                                           && (store_ing_commit_tone == $past(
       upd_store_commit_tone
   )));
@@ -453,6 +455,7 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .store_upd_tap_rd_valid   (store_upd_tap_rd_valid),
   .upd_store_commit_req     (upd_store_commit_req),
   .upd_store_commit_tone    (upd_store_commit_tone),
+  .ing_store_commit_hold    (ing_store_commit_hold),
   .store_upd_commit_gnt     (store_upd_commit_gnt),
   .upd_store_coef_wr_en     (upd_store_coef_wr_en),
   .upd_store_coef_wr_addr   (upd_store_coef_wr_addr),

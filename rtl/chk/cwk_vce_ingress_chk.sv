@@ -85,6 +85,53 @@ module cwk_vce_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) ing_lc_sym_start |-> lc_ing_sym_ready)
   else $error("symbol started while the line controller was not ready");
 
+  // --------------------------------------------------------------------------
+  // Holds at the port
+  // --------------------------------------------------------------------------
+  // The stream as the port sees it: whether the last accepted beat ended a
+  // tone or a symbol, and the index of the open symbol.
+  tuser_in_t           port_user;
+  logic                port_accept;
+  logic                port_zero;
+  logic                port_start;
+  logic                port_opener;
+  logic                after_tone_q;
+  logic                after_last_q;
+  logic [SYMBOL_W-1:0] open_symbol_q;
+
+  assign port_user   = tuser_in_t'(s_axis_tuser);
+  assign port_accept = s_axis_tvalid && s_axis_tready;
+  assign port_zero   = (port_user.tone == '0) && (port_user.group == '0);
+  assign port_start  = after_last_q || (port_zero && (port_user.symbol != open_symbol_q));
+
+  // beats that can open a tone for the lanes
+  assign port_opener = (port_user.group == '0) && (port_zero || (after_tone_q && !after_last_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_tone_q  <= 1'b1;
+      after_last_q  <= 1'b1;
+      open_symbol_q <= '0;
+    end else if (port_accept) begin
+      after_tone_q <= s_axis_tlast || (port_user.group == GROUP_W'(NUM_BEATS - 1));
+      after_last_q <= s_axis_tlast;
+      if (port_start) open_symbol_q <= port_user.symbol;
+    end
+  end
+
+  a_first_beat_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_accept && port_opener
+    |-> !(store_ing_commit_pending && (store_ing_commit_tone == port_user.tone[TONE_W-1:0])))
+  else $error("first beat of tone %0d accepted while its commit is pending", port_user.tone);
+
+  // A symbol cut short inside a tone is left out: its first beat is accepted
+  // before the port can see it.
+  a_symbol_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_accept && port_start && after_tone_q |-> $past(lc_ing_sym_ready))
+  else $error("symbol start accepted while the line controller was not ready");
+
   a_read_with_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_store_rd_en |-> ing_egr_push && !ing_egr_entry.bypass)

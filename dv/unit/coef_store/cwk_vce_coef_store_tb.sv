@@ -143,6 +143,7 @@ module cwk_vce_coef_store_tb;
     .store_upd_tap_rd_valid   (store_upd_tap_rd_valid),
     .upd_store_commit_req     (upd_store_commit_req),
     .upd_store_commit_tone    (upd_store_commit_tone),
+    .ing_store_commit_hold    (1'b0),
     .store_upd_commit_gnt     (store_upd_commit_gnt),
     .upd_store_coef_wr_en     (upd_store_coef_wr_en),
     .upd_store_coef_wr_addr   (upd_store_coef_wr_addr),

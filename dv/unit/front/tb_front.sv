@@ -46,6 +46,8 @@ module tb_front;
   logic       [ TONE_CNT_W-1:0] store_ing_tone_count;
   logic                         store_ing_commit_pending;
   logic       [     TONE_W-1:0] store_ing_commit_tone;
+  logic                         upd_ing_commit_req;
+  logic       [     TONE_W-1:0] upd_ing_commit_tone;
   logic       [    EPOCH_W-1:0] store_ing_epoch;
   logic                         store_ing_pass_active;
   logic       [ TONE_CNT_W-1:0] store_ing_committed_below;
@@ -60,6 +62,7 @@ module tb_front;
   beat_t                        ing_feq_beat;
   logic                         ing_store_flight_start;
   logic       [     TONE_W-1:0] ing_store_flight_tone;
+  logic                         ing_store_commit_hold;
   logic                         ing_egr_push;
   egr_entry_t                   ing_egr_entry;
   logic                         ing_lc_sym_start;
@@ -95,6 +98,8 @@ module tb_front;
       .store_ing_tone_count     (store_ing_tone_count),
       .store_ing_commit_pending (store_ing_commit_pending),
       .store_ing_commit_tone    (store_ing_commit_tone),
+      .upd_ing_commit_req       (upd_ing_commit_req),
+      .upd_ing_commit_tone      (upd_ing_commit_tone),
       .store_ing_epoch          (store_ing_epoch),
       .store_ing_pass_active    (store_ing_pass_active),
       .store_ing_committed_below(store_ing_committed_below),
@@ -108,6 +113,7 @@ module tb_front;
       .ing_feq_beat             (ing_feq_beat),
       .ing_store_flight_start   (ing_store_flight_start),
       .ing_store_flight_tone    (ing_store_flight_tone),
+      .ing_store_commit_hold    (ing_store_commit_hold),
       .ing_egr_push             (ing_egr_push),
       .ing_egr_entry            (ing_egr_entry),
       .ing_lc_sym_start         (ing_lc_sym_start),
@@ -622,21 +628,32 @@ module tb_front;
   // ==========================================================================
   // Commit stand-in
   // ==========================================================================
+  // A request becomes pending in the cycle after it is seen with the hold
+  // low, as the store takes it.
   int commit_left;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       store_ing_commit_pending <= 1'b0;
+      upd_ing_commit_req       <= 1'b0;
+      upd_ing_commit_tone      <= '0;
       commit_left              <= 0;
-    end else if (commit_left == 0) begin
-      store_ing_commit_pending <= 1'b0;
-      if (commit_rate != 0 && $urandom_range(commit_rate - 1) == 0) begin
+    end else if (store_ing_commit_pending) begin
+      if (commit_left == 0) begin
+        store_ing_commit_pending <= 1'b0;
+      end else begin
+        commit_left <= commit_left - 1;
+      end
+    end else if (upd_ing_commit_req) begin
+      if (!ing_store_commit_hold) begin
         store_ing_commit_pending <= 1'b1;
-        store_ing_commit_tone    <= TONE_W'($urandom_range(int'(store_ing_tone_count) - 1));
+        store_ing_commit_tone    <= upd_ing_commit_tone;
+        upd_ing_commit_req       <= 1'b0;
         commit_left              <= 5 + $urandom_range(60);
       end
-    end else begin
-      commit_left <= commit_left - 1;
+    end else if (commit_rate != 0 && $urandom_range(commit_rate - 1) == 0) begin
+      upd_ing_commit_req  <= 1'b1;
+      upd_ing_commit_tone <= TONE_W'($urandom_range(int'(store_ing_tone_count) - 1));
     end
   end
 
