@@ -298,9 +298,8 @@ symbol and accepts the beat as it would a first beat behind TLAST (Section
 7.1). A beat that cuts a symbol short inside a tone can be accepted at once and
 then waits in the ingress for the end of the cut symbol. A symbol whose first
 beat is not tone 0, group 0 is malformed from its first beat. So a missing
-beat, an extra beat, an
-early or missing TLAST, a wrong tone or group, a changed mask or index, or a
-false sync flag never misaligns later symbols.
+beat, an extra beat, an early or missing TLAST, a wrong tone or group, a
+changed mask or index, or a false sync flag never misaligns later symbols.
 
 Symbol indices need not be consecutive. The tone count N and the FEQ enable
 in force are latched at each symbol boundary.
