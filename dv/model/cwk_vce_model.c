@@ -414,6 +414,7 @@ void cwk_core_reset(void) {
   cwk_m.sat_count = 0;
   cwk_m.lane_cycles = 0;
   memset(cwk_m.energy_last, 0, sizeof cwk_m.energy_last);
+  memset(cwk_m.energy_full, 0, sizeof cwk_m.energy_full);
   memset(cwk_m.accepted_count, 0, sizeof cwk_m.accepted_count);
   memset(cwk_m.power_est, 0, sizeof cwk_m.power_est);
   memset(cwk_m.power_valid, 0, sizeof cwk_m.power_valid);

@@ -198,6 +198,9 @@ int         cwk_model_fold_line(void);
 int         cwk_model_fold_active(void);
 int         cwk_model_batch_runs(void);
 int         cwk_model_batch_passes(void);
+
+/* Error energy E_i of the last well-formed sync symbol, all 48 bits */
+double      cwk_model_error_energy(int line);
 int         cwk_model_error_count(void);
 const char *cwk_model_last_error(void);
 
@@ -218,7 +221,10 @@ const char *cwk_model_last_error(void);
  * cwk_chan_beat returns the number of parts clamped to 16 bits.
  * cwk_chan_tap is the FEQ tap that gives unit gain on a line once the
  * crosstalk is cancelled, (H^-1)_ii, which is the inverse of the direct gain
- * to within the square of the couplings, in the tap format.
+ * to within the square of the couplings, in the tap format. After
+ * cwk_chan_set_direct_taps(1) it is the inverse of the direct gain itself,
+ * 1 / H_ii, which is what software can load before a join, and the ideal
+ * coefficients and the double-precision run's taps follow it.
  * cwk_chan_ideal_coef is the coefficient word, at the given group scale,
  * that cancels the crosstalk exactly in the domain of the quantized taps
  * (zero forcing of diag(F) H, normalized to a unit diagonal).
@@ -235,6 +241,7 @@ void   cwk_chan_init(int seed, int num_lines, int tones, double fext_db_min,
                      double signal_amplitude);
 void   cwk_chan_set_pilot(int pilot_seed, int pilot_shift, int sync_log2);
 void   cwk_chan_set_qam(int bits_per_symbol);
+void   cwk_chan_set_direct_taps(int direct);
 void   cwk_chan_set_silent(int line_mask);
 void   cwk_chan_set_impulse(int line_mask, double fraction, double level_db);
 int    cwk_chan_impulse_hit(int symbol, int line);

@@ -34,6 +34,7 @@ typedef struct {
   double   noise_db;
   double   amplitude;
   int      qam_bits;
+  int      direct_taps;
   uint16_t silent;
   uint16_t effective;
   uint16_t sources;
@@ -371,6 +372,10 @@ static void cwk_chan_equalize(int first, int last) {
 
   for (tone = first; tone < last; tone++) {
     cwk_chan_direct_inverse(tone, &cwk_ch.feq_exact[tone * CWK_LINES]);
+    for (line = 0; cwk_ch.direct_taps && line < cwk_ch.lines; line++) {
+      cwk_ch.feq_exact[tone * CWK_LINES + line] =
+          1.0 / cwk_ch.channel[cwk_chan_index(tone, line, line)];
+    }
     for (line = 0; line < cwk_ch.lines; line++) {
       cwk_ch.taps[tone * CWK_LINES + line] =
           cwk_chan_tap_word(cwk_ch.feq_exact[tone * CWK_LINES + line]);
@@ -521,6 +526,12 @@ void cwk_chan_init(int seed, int num_lines, int tones, double fext_db_min,
   cwk_ch.clip_join = (int)CWK_VCE_CLIP_JOIN_RESET;
   cwk_ch.gate = CWK_VCE_GATE_RESET;
   cwk_ch.ready = 1;
+  cwk_chan_dbl_reset(0);
+}
+
+void cwk_chan_set_direct_taps(int direct) {
+  cwk_ch.direct_taps = direct != 0;
+  cwk_chan_equalize(0, cwk_ch.tones);
   cwk_chan_dbl_reset(0);
 }
 

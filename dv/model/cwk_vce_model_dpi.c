@@ -188,3 +188,10 @@ int cwk_model_batch_runs(void) {
 int cwk_model_batch_passes(void) {
   return cwk_m.batch_passes;
 }
+
+double cwk_model_error_energy(int line) {
+  if (line < 0 || line >= CWK_LINES) {
+    return 0.0;
+  }
+  return (double)cwk_m.energy_full[line];
+}

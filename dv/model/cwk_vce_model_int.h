@@ -210,6 +210,7 @@ typedef struct {
 
   /* line statistics */
   uint32_t energy_last[CWK_LINES];
+  uint64_t energy_full[CWK_LINES];
   uint32_t accepted_count[CWK_LINES];
   uint32_t power_est[CWK_LINES];
   int      power_valid[CWK_LINES];

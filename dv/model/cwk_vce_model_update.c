@@ -189,6 +189,7 @@ static void cwk_monitor_sync(cwk_sym_t *sym) {
   for (line = 0; line < cwk_m.num_lines; line++) {
     uint64_t energy = sym->energy[line] >> 16;
 
+    cwk_m.energy_full[line] = sym->energy[line];
     cwk_m.energy_last[line] =
         energy > 0xFFFFFFFFull ? 0xFFFFFFFFu : (uint32_t)energy;
   }
