@@ -42,6 +42,7 @@ typedef struct {
   real estimate_mean;
   real estimate_double;
   real service_before;
+  real service_floor;
   real service_worst;
   real service_last;
   real share;
@@ -115,8 +116,10 @@ endfunction
 // ----------------------------------------------------------------------------
 // Set-up, sync symbols and measures
 // ----------------------------------------------------------------------------
-// With lines in service, every pair starts from the ideal coefficients, as
-// the double run does. Otherwise every line is IDLE with zero coefficients.
+// With lines in service, every pair starts from the ideal coefficients and
+// the taps that give unit gain after cancellation, as a converged set of
+// lines and the double run do. Otherwise every line is IDLE with zero
+// coefficients and taps from the direct paths.
 task automatic join_bring_up(input int unsigned channel_seed, input real fext_min,
                              input real fext_max, input logic [31:0] scales, input bit split_band,
                              input line_set_t service);
@@ -128,14 +131,13 @@ task automatic join_bring_up(input int unsigned channel_seed, input real fext_mi
   set_sync_log2(4);
   next_symbol = 17;
   set_tone_count(JOIN_TONES);
-  for (int r = 0; r < NUM_STEP_EXP_REGS; r++) begin
-    reg_write(REG_STEP_EXP0 + 12'(4 * r), CHAN_STEP_EXP);
-  end
+  acceptance_settings();
   reg_write(REG_TONE_SCALE0, scales);
   if (last_slverr) fail("TONE_SCALE0 write refused with every line IDLE");
 
   cwk_chan_init(int'(channel_seed), NUM_LINES, JOIN_TONES, fext_min, fext_max, CHAN_NOISE_DB,
                 CHAN_AMPLITUDE);
+  if (service == '0) cwk_chan_set_direct_taps(1);
   if (split_band) begin
     cwk_chan_set_band_fext(BAND_FIRST_TONE, BAND_TONES, BAND_FEXT_MIN_DB, BAND_FEXT_MAX_DB);
   end
@@ -224,6 +226,11 @@ task automatic join_run(input int unsigned channel_seed, input real fext_min, in
     cwk_chan_set_silent(int'(joiners));
     for (int i = 0; i < SEEDING_SYNCS + WALSH_PERIOD; i++) join_sync();
     service_residual(service, result.service_before);
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (service[line]) result.service_floor += cwk_model_error_energy(line);
+    end
+    result.service_floor = 10.0 * $log10(result.service_floor / (real'($countones(service)) *
+        real'(chan_tones) * 2.0 * CHAN_AMPLITUDE * CHAN_AMPLITUDE));
     cwk_chan_set_silent(0);
   end
 
@@ -314,9 +321,9 @@ task automatic join_report(input string name, input join_result_t result, input 
       result.mean_double, result.mean - result.mean_double, MATCH_DB, TARGET_SHARE);
   if (beside) begin
     $display(
-        "RESULT %s service_before_db=%0.2f service_worst_during_db=%0.2f service_last_during_db=%0.2f rise_db=%0.2f limit_db=%0.1f",
-        name, result.service_before, result.service_worst, result.service_last,
-        result.service_worst - result.service_before, MATCH_DB);
+        "RESULT %s noise_db=%0.1f service_floor_db=%0.2f service_before_db=%0.2f service_worst_during_db=%0.2f service_last_during_db=%0.2f rise_db=%0.2f limit_db=%0.1f",
+        name, CHAN_NOISE_DB, result.service_floor, result.service_before, result.service_worst,
+        result.service_last, result.service_worst - result.service_before, MATCH_DB);
   end
 
   if (result.join_syncs < 0) begin
@@ -525,6 +532,152 @@ task automatic test_join_impulse();
   if (batch_floor.join_syncs > SEEDING_SYNCS + BATCH_PASS_LIMIT) begin
     fail($sformatf("batch with impulses above its floor took %0d sync symbols",
                    batch_floor.join_syncs));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Acceptance run with impulses, and a line that leaves in disorder after it
+// ----------------------------------------------------------------------------
+typedef struct {
+  int  join_syncs;
+  int  hits;
+  int  accepted_hits;
+  real floor_level;
+  real share;
+  real mean;
+  real mean_double;
+} robust_result_t;
+
+// Every line joins from zero, then the join estimate and 64 tracking
+// updates, with impulses at level_db on 10 % of every line's sync symbols
+// from the JOIN on when impulses is set
+task automatic robust_join_run(input bit impulses, input real level_db,
+                               output robust_result_t result);
+  /*verilator no_inline_task*/
+  logic        [31:0] value;
+  int unsigned        accepted_before[NUM_LINES];
+  int unsigned        accepted_after [NUM_LINES];
+  int unsigned        gated_unused   [NUM_LINES];
+  real                floor_sum;
+  int                 round;
+
+  result            = '{default: 0};
+  result.join_syncs = -1;
+  join_bring_up(seed + 300, -45.0, -25.0, SCALES_FLAT, 1'b0, '0);
+  if (impulses) cwk_chan_set_impulse(int'(ALL_LINES), IMPULSE_SHARE, level_db);
+  line_cmd(CMD_JOIN, ALL_LINES);
+  if (last_slverr) fail("LINE_CMD JOIN answered with PSLVERR");
+
+  // the batch, then seeding and the updates, counted as join_run counts them
+  floor_sum = 0.0;
+  for (round = 1; round <= JOIN_SYNC_LIMIT + SEEDING_SYNCS + JOIN_UPDATES - 1; round++) begin
+    if (impulses) join_verdicts(accepted_before, gated_unused);
+    join_sync();
+    if (impulses) begin
+      join_verdicts(accepted_after, gated_unused);
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (cwk_chan_impulse_hit(int'(join_last_symbol), line) == 0) continue;
+        result.hits++;
+        if (accepted_after[line] != accepted_before[line]) result.accepted_hits++;
+      end
+    end
+    if (result.join_syncs < 0) begin
+      reg_read(REG_LINE_STATE, value);
+      if (lines_in_state(value, ALL_LINES, LINE_ACTIVE)) result.join_syncs = round - 1;
+      continue;
+    end
+    if (round > result.join_syncs + SEEDING_SYNCS + JOIN_UPDATES - FLOOR_SYNCS) begin
+      floor_sum += error_floor_sum();
+    end
+    if (round == result.join_syncs + SEEDING_SYNCS + JOIN_UPDATES) break;
+  end
+  cwk_chan_set_impulse(0, 0.0, 0.0);
+  if (result.join_syncs < 0) begin
+    fail($sformatf("joiners not ACTIVE after %0d sync symbols", JOIN_SYNC_LIMIT));
+  end
+  result.floor_level = floor_db(floor_sum, FLOOR_SYNCS);
+  chan_measure(ALL_LINES, result.share, result.mean);
+  result.mean_double = cwk_chan_mean_residual_db(CHAN_DOUBLE);
+endtask
+
+task automatic test_robust();
+  /*verilator no_inline_task*/
+  localparam int LEAVING_LINE = 5;
+  robust_result_t        clean;
+  robust_result_t        impulse;
+  real                   line_before [NUM_LINES];
+  real                   worst;
+  real                   change;
+  real                   change_sum;
+  int                    masked_after;
+  logic           [31:0] value;
+  line_set_t             others;
+
+  robust_join_run(1'b0, 0.0, clean);
+  $display(
+      "RESULT robust_join join_syncs=%0d updates=%0d share_45db=%0.3f mean_db=%0.2f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f",
+      clean.join_syncs, JOIN_UPDATES, clean.share, clean.mean, clean.mean_double,
+      clean.mean - clean.mean_double, MATCH_DB, clean.floor_level);
+  for (int line = 0; line < NUM_LINES; line++) begin
+    line_before[line] = cwk_chan_line_residual_db(CHAN_DESIGN, line);
+  end
+
+  // the leaving line stops half-way through a data symbol
+  others       = ALL_LINES & ~line_set_t'(1 << LEAVING_LINE);
+  masked_after = -1;
+  send_chan_symbol(data_symbol(), int'(chan_tones * NUM_BEATS / 2), 1 << LEAVING_LINE);
+  wait_traffic();
+  for (int n = 1; n <= 3 && masked_after < 0; n++) begin
+    send_chan_symbol(data_symbol());
+    wait_traffic();
+    reg_read(REG_LINE_EFFECTIVE, value);
+    if (!value[LEAVING_LINE]) masked_after = n;
+  end
+  reg_read(REG_LINE_STATE, value);
+  reg_read(REG_EVENT_STATUS, value);
+  if (!value[EVENT_LEAVE_DISORDER]) fail("LEAVE_DISORDER not raised");
+  $display("RESULT leave_masked_after_symbols=%0d limit=2", masked_after);
+  if (masked_after < 0 || masked_after > 2)
+    fail("the leaving line was not masked within 2 symbols");
+
+  // data symbols through the next fold boundary, where the fold pass of the
+  // leaving line starts
+  while ((next_symbol & ((1 << sync_log2) - 1)) <= FOLD_OFFSET) begin
+    send_chan_symbol(data_symbol());
+  end
+  wait_traffic();
+  reg_read(REG_LINE_FOLD, value);
+  if (cwk_model_pass_pending() == 0) fail("no fold pass started at the fold boundary");
+  wait_pass_done(PASS_BOUND);
+  reg_read(REG_LINE_FOLD, value);
+
+  for (int i = 0; i < 16; i++) join_sync();
+  chan_load_design();
+  cwk_chan_set_effective(int'(others));
+  worst      = -100.0;
+  change_sum = 0.0;
+  for (int line = 0; line < NUM_LINES; line++) begin
+    if (line == LEAVING_LINE) continue;
+    change = cwk_chan_line_residual_db(CHAN_DESIGN, line) - line_before[line];
+    change_sum += change;
+    if (change > worst) worst = change;
+  end
+  $display("RESULT leave_other_lines_worst_change_db=%0.2f mean_change_db=%0.2f limit_db=%0.1f",
+           worst, change_sum / real'(NUM_LINES - 1), LEAVE_DB);
+  if (worst > LEAVE_DB) fail($sformatf("another line degraded by %0.2f dB after the leave", worst));
+  cwk_chan_set_silent(0);
+  cwk_chan_set_effective(int'(ALL_LINES));
+
+  // the same run again with impulses 20 dB above the clean error floor
+  apply_reset(8);
+  robust_join_run(1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
+  $display(
+      "RESULT robust_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d",
+      clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
+      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits, impulse.accepted_hits);
+  if (impulse.hits == 0) fail("no impulse hit a sync symbol");
+  if (impulse.mean - clean.mean > ROBUST_DB) begin
+    fail("final residual with impulses more than 1 dB above the clean run");
   end
 endtask
 

@@ -2,6 +2,10 @@
 // cwk_vce_tb_tests_update.svh : update path and acceptance tests
 // ============================================================================
 
+// Channel calls that the model package does not import
+import "DPI-C" function void cwk_chan_set_direct_taps(input int direct);
+import "DPI-C" function real cwk_model_error_energy(input int line);
+
 // ----------------------------------------------------------------------------
 // Channel stimulus and residual measure
 // ----------------------------------------------------------------------------
@@ -15,6 +19,9 @@ localparam real LEAVE_DB = 3.0;
 localparam real IMPULSE_SHARE = 0.1;
 localparam real IMPULSE_ABOVE_DB = 20.0;
 localparam int CHAN_STEP_EXP = 32'h0707_0707;
+localparam logic [31:0] CHAN_UPDATE_CTRL = 32'h0005_0005;
+localparam logic [31:0] CHAN_CLIP_TRACK = 32'h7FFF;
+localparam logic [31:0] CHAN_GATE = 32'h0000_040C;
 localparam int PASS_BOUND = 400_000;
 localparam int SEEDING_SYNCS = 3;
 localparam int FOLD_OFFSET = 8;
@@ -70,8 +77,20 @@ function automatic logic [DATA_W-1:0] chan_coef_word(
   return word;
 endfunction
 
-// Channel taps and ideal coefficients, step exponents of the acceptance
-// runs, every line in service
+// Update settings of every acceptance run: STEP_EXP 7, BATCH_SHIFT 5, no
+// leakage, FEQ_MU_SHIFT 5, no tracking clip, gate margin 9 dB and PERSIST 4
+task automatic acceptance_settings();
+  /*verilator no_inline_task*/
+  for (int r = 0; r < NUM_STEP_EXP_REGS; r++) begin
+    reg_write(REG_STEP_EXP0 + 12'(4 * r), CHAN_STEP_EXP);
+  end
+  reg_write(REG_UPDATE_CTRL, CHAN_UPDATE_CTRL);
+  reg_write(REG_CLIP_TRACK, CHAN_CLIP_TRACK);
+  reg_write(REG_GATE, CHAN_GATE);
+endtask
+
+// Channel taps from the direct paths and ideal coefficients for them, every
+// line in service
 task automatic chan_bring_up(input int unsigned channel_seed, input int unsigned tones,
                              input int perturb, input bit via_host);
   /*verilator no_inline_task*/
@@ -80,11 +99,10 @@ task automatic chan_bring_up(input int unsigned channel_seed, input int unsigned
   set_sync_log2(4);
   next_symbol = 17;
   set_tone_count(tones);
-  for (int r = 0; r < NUM_STEP_EXP_REGS; r++) begin
-    reg_write(REG_STEP_EXP0 + 12'(4 * r), CHAN_STEP_EXP);
-  end
+  acceptance_settings();
   cwk_chan_init(int'(channel_seed), NUM_LINES, int'(tones), -45.0, -25.0, CHAN_NOISE_DB,
                 CHAN_AMPLITUDE);
+  cwk_chan_set_direct_taps(1);
   cwk_chan_set_pilot(int'(pilot_seed), int'(pilot_shift), int'(sync_log2));
   for (int unsigned t = 0; t < tones; t++) begin
     for (int unsigned b = 0; b < NUM_BEATS; b++) begin
@@ -172,11 +190,20 @@ task automatic chan_measure(input line_set_t effective, output real share, outpu
   mean  = cwk_chan_mean_residual_db(CHAN_DESIGN);
 endtask
 
-function automatic real mean_error_floor_db();
+// Error floor of the block: E_i of the last sync symbol, summed over lines,
+// in power per tone over the reference 2 A^2 of cwk_chan_set_impulse
+function automatic real error_floor_sum();
   real sum;
   sum = 0.0;
-  for (int line = 0; line < NUM_LINES; line++) sum += cwk_chan_dbl_energy_db(line);
-  return sum / real'(NUM_LINES);
+  for (int line = 0; line < NUM_LINES; line++) begin
+    sum += cwk_model_error_energy(line) /
+        (real'(chan_tones) * 2.0 * CHAN_AMPLITUDE * CHAN_AMPLITUDE);
+  end
+  return sum;
+endfunction
+
+function automatic real floor_db(input real sum, input int syncs);
+  return 10.0 * $log10(sum / real'(NUM_LINES * syncs));
 endfunction
 
 // Seeds the impulse gate with three sync symbols of pilots
@@ -652,37 +679,77 @@ task automatic test_mask_converged();
 endtask
 
 // ----------------------------------------------------------------------------
-// Tracking from a perturbed start against the double-precision run
+// Tracking from a perturbed start, against the double-precision run and with
+// impulses against the clean run
 // ----------------------------------------------------------------------------
-task automatic test_track_perturbed();
+localparam int FLOOR_SYNCS = 16;
+
+// The same perturbation every time, from the saved generator state
+task automatic track_run(input rng_t start, input bit impulses, input real level_db,
+                         output real mean_start, output real share, output real mean,
+                         output real floor_level, output int hits);
   /*verilator no_inline_task*/
   localparam int PERTURB = 256;
   localparam int UPDATES = 48;
-  int unsigned tones;
-  real         share_start;
-  real         mean_start;
-  real         share_design;
-  real         mean_design;
-  real         share_double;
-  real         mean_double;
-
-  tones = min_int(32, MAX_TONES);
-  chan_bring_up(seed + 200, tones, PERTURB, 1'b1);
-  chan_measure(ALL_LINES, share_start, mean_start);
+  real floor_sum;
+  rng = start;
+  chan_bring_up(seed + 200, min_int(32, MAX_TONES), PERTURB, 1'b1);
+  chan_measure(ALL_LINES, share, mean_start);
   cwk_chan_dbl_reset(CHAN_DESIGN);
-  for (int i = 0; i < SEEDING_SYNCS + UPDATES; i++) chan_sync(1'b1);
+  if (impulses) cwk_chan_set_impulse(int'(ALL_LINES), IMPULSE_SHARE, level_db);
+  floor_sum = 0.0;
+  hits = 0;
+  for (int i = 0; i < SEEDING_SYNCS + UPDATES; i++) begin
+    chan_sync(1'b1);
+    for (int line = 0; line < NUM_LINES; line++) begin
+      hits += cwk_chan_impulse_hit(int'((next_symbol - 1) & 32'hFFFF), line);
+    end
+    if (i >= SEEDING_SYNCS + UPDATES - FLOOR_SYNCS) floor_sum += error_floor_sum();
+  end
+  floor_level = floor_db(floor_sum, FLOOR_SYNCS);
+  chan_measure(ALL_LINES, share, mean);
+  cwk_chan_set_impulse(0, 0.0, 0.0);
+endtask
 
-  chan_measure(ALL_LINES, share_design, mean_design);
+task automatic test_track_perturbed();
+  /*verilator no_inline_task*/
+  rng_t start;
+  real  mean_start;
+  real  share_design;
+  real  mean_design;
+  real  share_double;
+  real  mean_double;
+  real  clean_floor;
+  real  impulse_mean;
+  real  unused_share;
+  real  unused_real;
+  int   hits;
+
+  start = rng;
+  track_run(start, 1'b0, 0.0, mean_start, share_design, mean_design, clean_floor, hits);
   share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
   mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
   $display(
-      "RESULT track_perturbed updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
-      UPDATES, mean_start, share_design, mean_design, share_double, mean_double,
+      "RESULT track_perturbed updates=48 start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
+      mean_start, share_design, mean_design, share_double, mean_double,
       mean_design - mean_double, MATCH_DB, TARGET_SHARE);
   if (mean_design >= mean_start) fail("tracking did not lower the residual");
   if (share_design < TARGET_SHARE) fail("under 95 % of pairs at -45 dB after tracking");
   if (mean_design - mean_double > MATCH_DB || mean_double - mean_design > MATCH_DB) begin
     fail("mean residual more than 1 dB from the double-precision run");
+  end
+
+  // the same start again, with impulses 20 dB above the clean floor
+  apply_reset(8);
+  track_run(start, 1'b1, clean_floor + IMPULSE_ABOVE_DB, unused_real, unused_share,
+            impulse_mean, unused_real, hits);
+  $display(
+      "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d",
+      mean_design, impulse_mean, impulse_mean - mean_design, ROBUST_DB, clean_floor,
+      clean_floor + IMPULSE_ABOVE_DB, hits);
+  if (hits == 0) fail("no impulse hit a sync symbol");
+  if (impulse_mean - mean_design > ROBUST_DB) begin
+    fail("residual after tracking with impulses more than 1 dB above the clean run");
   end
 endtask
 
@@ -749,100 +816,6 @@ task automatic test_reset_mid_pass();
   line_cmd(CMD_REJOIN, ALL_LINES);
   send_data_symbols(2, tones, ALL_LINES, DATA_RANDOM);
   wait_traffic();
-endtask
-
-// ----------------------------------------------------------------------------
-// Impulses on sync symbols, and a line that leaves in disorder
-// ----------------------------------------------------------------------------
-task automatic robust_run(input bit impulses, input real level_db, output real mean,
-                          output real floor_db);
-  /*verilator no_inline_task*/
-  real share;
-  chan_bring_up(seed + 300, min_int(32, MAX_TONES), 0, 1'b0);
-  cwk_chan_dbl_reset(CHAN_IDEAL);
-  if (impulses) cwk_chan_set_impulse(int'(ALL_LINES), IMPULSE_SHARE, level_db);
-  for (int i = 0; i < SEEDING_SYNCS + 32; i++) chan_sync(1'b1);
-  chan_measure(ALL_LINES, share, mean);
-  floor_db = mean_error_floor_db();
-endtask
-
-task automatic test_robust();
-  /*verilator no_inline_task*/
-  localparam int LEAVING_LINE = 3;
-  real                clean_mean;
-  real                clean_floor;
-  real                impulse_mean;
-  real                unused_floor;
-  real                line_before  [NUM_LINES];
-  real                worst;
-  real                change;
-  int                 masked_after;
-  int unsigned        hits;
-  logic        [31:0] value;
-  line_set_t          others;
-
-  robust_run(1'b0, 0.0, clean_mean, clean_floor);
-  for (int line = 0; line < NUM_LINES; line++) begin
-    line_before[line] = cwk_chan_line_residual_db(CHAN_DESIGN, line);
-  end
-
-  // the leaving line stops half-way through a data symbol
-  others       = ALL_LINES & ~line_set_t'(1 << LEAVING_LINE);
-  masked_after = -1;
-  send_chan_symbol(data_symbol(), int'(chan_tones * NUM_BEATS / 2), 1 << LEAVING_LINE);
-  wait_traffic();
-  for (int n = 1; n <= 3 && masked_after < 0; n++) begin
-    send_chan_symbol(data_symbol());
-    wait_traffic();
-    reg_read(REG_LINE_EFFECTIVE, value);
-    if (!value[LEAVING_LINE]) masked_after = n;
-  end
-  reg_read(REG_LINE_STATE, value);
-  reg_read(REG_EVENT_STATUS, value);
-  if (!value[EVENT_LEAVE_DISORDER]) fail("LEAVE_DISORDER not raised");
-  $display("RESULT leave_masked_after_symbols=%0d limit=2", masked_after);
-  if (masked_after < 0 || masked_after > 2)
-    fail("the leaving line was not masked within 2 symbols");
-
-  // data symbols through the next fold boundary, where the fold pass of the
-  // leaving line starts
-  while ((next_symbol & ((1 << sync_log2) - 1)) <= FOLD_OFFSET) begin
-    send_chan_symbol(data_symbol());
-  end
-  wait_traffic();
-  reg_read(REG_LINE_FOLD, value);
-  if (cwk_model_pass_pending() == 0) fail("no fold pass started at the fold boundary");
-  wait_pass_done(PASS_BOUND);
-  reg_read(REG_LINE_FOLD, value);
-
-  for (int i = 0; i < 16; i++) chan_sync(1'b0);
-  chan_load_design();
-  cwk_chan_set_effective(int'(others));
-  worst = -100.0;
-  for (int line = 0; line < NUM_LINES; line++) begin
-    if (line == LEAVING_LINE) continue;
-    change = cwk_chan_line_residual_db(CHAN_DESIGN, line) - line_before[line];
-    if (change > worst) worst = change;
-  end
-  $display("RESULT leave_other_lines_worst_change_db=%0.2f limit_db=%0.1f", worst, LEAVE_DB);
-  if (worst > LEAVE_DB) fail($sformatf("another line degraded by %0.2f dB after the leave", worst));
-  cwk_chan_set_silent(0);
-
-  // the same run again with impulses 20 dB above the clean error floor
-  apply_reset(8);
-  robust_run(1'b1, clean_floor + IMPULSE_ABOVE_DB, impulse_mean, unused_floor);
-  hits = 0;
-  for (int r = 1; r <= SEEDING_SYNCS + 32; r++) begin
-    for (int line = 0; line < NUM_LINES; line++) hits += cwk_chan_impulse_hit(16 * (r + 1), line);
-  end
-  $display(
-      "RESULT robust_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d",
-      clean_mean, impulse_mean, impulse_mean - clean_mean, ROBUST_DB, clean_floor,
-      clean_floor + IMPULSE_ABOVE_DB, hits);
-  if (impulse_mean - clean_mean > ROBUST_DB) begin
-    fail("final residual with impulses more than 1 dB above the clean run");
-  end
-  cwk_chan_set_impulse(0, 0.0, 0.0);
 endtask
 
 // ----------------------------------------------------------------------------
