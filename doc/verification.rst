@@ -139,19 +139,26 @@ checks every egress beat in every test.
    tone_raise              Tone count raised with lines in service, added tones zeroed
    mask_converged          A converged line masked for 32 sync symbols, row and column unchanged, residual
                            back at -45 dB after unmasking
-   track_perturbed         Tracking from a perturbed start within 1 dB of the double-precision run
+   track_perturbed         Tracking from a perturbed start with taps from the direct paths within 1 dB of
+                           the double-precision run, then the same start with impulses 20 dB above the
+                           clean run's error floor on 10 % of sync symbols within 1 dB of the clean run
    reset_mid_pass          Reset while a pass runs, no coefficient write after it, transfers in the first
                            cycle after it
-   robust                  Impulses 20 dB above the error floor on 10 % of sync symbols, a line that
-                           leaves in disorder is masked within 2 symbols, its fold pass starts at the
-                           next fold boundary, and the other lines keep their residual within 3 dB
+   robust                  Every line joins from zero with taps from the direct paths, then 64 updates.
+                           A line that then leaves in disorder is masked within 2 symbols, its fold pass
+                           starts at the next fold boundary, and after 16 sync symbols no other line's
+                           residual is more than 3 dB above its value before. The run again with
+                           impulses 20 dB above the clean run's error floor on 10 % of sync symbols from
+                           the JOIN on: final residual within 1 dB of the clean run
    pass_length             Pass length at full load (limit 8 symbols), lane busy while a pass runs
-   join_accept_scales      Every line joins from zero at group scales 4 and 7, batch length, every record
+   join_accept_scales      Every line joins from zero with taps from the direct paths at group scales 4
+                           and 7, batch length, every record
                            complete before the pass bound of 48, 95 % of pairs at -45 dB after 64
                            updates, estimate and result within 1 dB of the double-precision run,
                            JOIN_DONE
-   join_beside             Two lines join beside 14 in service, in-service residual during the join
-                           within 1 dB of its value before, then the accuracy checks above
+   join_beside             Two lines join beside 14 converged lines in service, their error floor, their
+                           residual during the join within 1 dB of its value before, then the accuracy
+                           checks above
    join_strong             The same with every coupling at -25 dB
    join_impulse            Two lines join beside 14 with impulses 20 dB above the error floor before the
                            batch on 10 % of the in-service lines' sync symbols of the batch: residual
@@ -188,6 +195,11 @@ checks every egress beat in every test.
    timing_cmd_error        EVENT_STATUS read 2 to 6 cycles after a refused LINE_CMD, CMD_ERROR from
                            the third cycle, irq from the fourth
    ======================  ================================================================================
+
+The channel tests (track_perturbed, mask_converged, robust and the join
+acceptance tests) all write the update settings listed with the measured
+results of the README, so that every figure there holds for one register
+configuration.
 
 The test target counts a run as passed when it prints its pass line and no
 error. A failing run listed in the known-issues list (``dv/tests``) is counted
