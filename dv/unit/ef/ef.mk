@@ -20,7 +20,7 @@ EF_RTL := \
 EF_TB     := $(EF_ROOT)/dv/unit/ef/tb_ef.sv
 EF_CASES  := $(EF_ROOT)/dv/unit/ef/tb_ef_directed.svh
 EF_VLT    := $(EF_ROOT)/dv/unit/ef/lint.vlt
-EF_VFLAGS := --binary --timing --timescale 1ns/100ps --assert -Wall --x-initial unique --x-assign unique -j 2 \
+EF_VFLAGS := --binary --timing --timescale 1ns/100ps --assert -Wall --x-initial unique --x-assign unique -j 2 -CFLAGS -O0 \
              -I$(EF_ROOT)/dv/unit/ef
 
 .PHONY: ef-lint ef-test ef-format
@@ -74,6 +74,7 @@ ef-test: $(foreach n,$(EF_LINES),$(EF_BUILD)/l$(n)/tb_ef)
 	    $(EF_BUILD)/l$$n/tb_ef +seed=$$s +verilator+rand+reset+2 \
 	      +verilator+seed+$$s > $(EF_BUILD)/l$$n.s$$s.log 2>&1; \
 	    rc=$$?; grep "^tb_ef:" $(EF_BUILD)/l$$n.s$$s.log; \
-	    [ $$rc -eq 0 ] && grep -q "tb_ef: PASS" $(EF_BUILD)/l$$n.s$$s.log || exit 1; \
+	    [ $$rc -eq 0 ] && grep -q "tb_ef: PASS" $(EF_BUILD)/l$$n.s$$s.log \
+	      || { tail -n 20 $(EF_BUILD)/l$$n.s$$s.log; exit 1; }; \
 	  done; \
 	done

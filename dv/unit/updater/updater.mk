@@ -11,7 +11,7 @@ UPD_RTL   := $(filter $(UPD_ROOT)/rtl/%,$(UPD_FILES))
 UPD_VLT   := $(UPD_ROOT)/dv/unit/updater/lint.vlt
 
 UPD_VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall \
-              --x-initial unique --x-assign unique -j 4
+              --x-initial unique --x-assign unique -j 2 -CFLAGS -O0
 
 # builds as lines.tones.feq_track.join, with the passes each seed runs
 UPD_BUILDS  := 16.2048.1.1 2.2048.1.1 2.4.1.1 16.2048.0.0 2.4.0.0
@@ -82,7 +82,8 @@ upd-test: $(foreach b,$(UPD_BUILDS),$(UPD_BUILD)/$(b)/tb_updater)
 	    $(UPD_BUILD)/$$b/tb_updater +seed=$$s $(UPD_PASSES) $$full +verilator+rand+reset+2 \
 	      +verilator+seed+$$s > $(UPD_BUILD)/$$b.s$$s.log 2>&1; \
 	    rc=$$?; grep -h "^updater test\|^full pass\|^full fold\|^fold passes\|^taps tracked\|^join sums" $(UPD_BUILD)/$$b.s$$s.log; \
-	    [ $$rc -eq 0 ] && grep -q "updater test PASSED" $(UPD_BUILD)/$$b.s$$s.log || exit 1; \
+	    [ $$rc -eq 0 ] && grep -q "updater test PASSED" $(UPD_BUILD)/$$b.s$$s.log \
+	      || { tail -n 20 $(UPD_BUILD)/$$b.s$$s.log; exit 1; }; \
 	    full=; \
 	  done; \
 	done
