@@ -403,8 +403,9 @@ The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults of the
 canceller, drawn with ``shuf`` across the units, half in control logic, each
 with its old text, new text and unit. These are deliberate test faults and
 never enter the product. ``make mutants`` applies each to a copy of the tree
-and runs its unit's test, or the test named for the row where the unit test
-cannot see it (``dv/mutants/row_tests.tsv``). Rows 25 and 26 left the table
+and runs its unit's test on one build and one seed, or the test named for
+the row where that build cannot see it (``dv/mutants/row_tests.tsv``, Section
+7.3). Rows 25 and 26 left the table
 when the line controller was rewritten and their lines were gone, and rows 31
 and 32 were drawn in their place. In the last full run of ``make mutants`` 26
 rows were killed by their tests and four survived (rows 4, 22, 23 and 30).
@@ -499,23 +500,62 @@ average near 26.
    30   ``mutant-equiv-30-min``                SymbiYosys, PDR   minimal build     unbounded  6 s
    ===  =====================================  ================  ================  =========  ====
 
-Each test command of the table first runs once in an unmutated copy of the
-tree, and it must pass there. Its time T, taken in the same run, sets the
-wall-clock limit of every row that uses the command to 4T + 600 s, so a
-loaded machine does not end a row. A row that reaches its limit fails
-``make mutants`` and is never counted as a kill. A mutant that hangs the
-design is caught well before that by its testbench's cycle watchdog or fixed
-run length, which is a kill. At the limit
-the row's whole process group is ended, so no make or compiler outlives the
-row's copy. Commands that differ only in the tests they run first share one
-unmutated run. ``make -n mutants`` prints the commands and runs nothing.
+7.3 Test Commands
+-----------------
 
-The table's rows use nine test commands, and the unmutated run of each
-passed, in 21 s (the precoder's feedback unit) to 405 s (the error former's
-unit test at 16 lines), so the longest row limit is 2,220 s. Eight of them
-took 721 s of wall time and 1,134 s of CPU time together (``make -k -j2`` of
-their ``build/mutants/reference_*.time`` targets, at a load of 12 to 20), and
-the ninth (row 8's) took 45 s alone.
+Each unit's rows run on the smallest build of its unit test that kills them,
+with one seed. A row was moved to a smaller build only after its mutated copy
+had been run there (``python3 scripts/mutants.py run --ids N --jobs 1``) and
+killed, or, for rows 22, 23 and 30, had survived there as it did in the larger
+build, so its proof still answers for it. Row 20 changes the step of the
+updater's tap group counter, which at 2 lines holds its only value and never
+steps, so the row survives the 2-line builds. It runs on the 16-line minimal
+build, the smallest listed build with more than one tap group, and is killed
+there by the updater checker's tap read order assertion. The error former's
+and the updater's unit testbenches compile their C++ at -O0 (Section 9.2).
+
+The table below gives each command of the canceller's rows with its unmutated
+run before and after the move, in CPU time (user plus system). Each was run
+alone at a load average of 7 to 17 on 8 cores, with every compile missing the
+compiler cache. "Before" is the command and unit makefile of the tree before
+the move. Of these, the updater's and the coefficient store's ran in an export
+of that tree, and the error former's was its 16-line build and one run, timed
+apart. The precoder's commands did not change.
+
+.. table:: Test commands of the canceller's mutant rows
+
+   ==============  =======================================================  ======  =====
+   Rows            Test target and variables                                Before  After
+   ==============  =======================================================  ======  =====
+   1-3, 5-7        ``front-test-l4t4 FRONT_SEEDS=1``                        44 s    37 s
+   4               ``front-primitives-test``                                same    same
+   8               ``front-test-l2 FRONT_SEEDS=1``                          same    same
+   9-12            ``canc-test CANC_BUILDS=l2t4 CANC_SEEDS=1``              56 s    50 s
+   13-16           ``coef_store_sim COEF_STORE_RUNS=2x4:1:+cycles=400000``  167 s   21 s
+   17, 18, 23, 24  ``ef-test EF_LINES=2 EF_SEEDS=1``                        201 s   46 s
+   19, 21, 22      ``upd-test UPD_BUILDS=2.4.1.1 UPD_SEEDS=1``              183 s   74 s
+   20              ``upd-test UPD_BUILDS=16.2048.0.0 UPD_SEEDS=1``          183 s   106 s
+   27-32           ``ctrl-test CTRL_BUILDS=l2t4 CTRL_SEEDS=1``              63 s    47 s
+   ==============  =======================================================  ======  =====
+
+Before the move the rows ran on the largest build of each unit test (16
+lines, 2,048 tones), and the coefficient store's rows ran its whole unit test.
+Every row of the table was then run once on its new command, one at a time,
+with the compiler cache filled by the unmutated run. Each was killed, but for
+rows 22, 23 and 30, which survived. A row took 8 to 14 s of CPU time on the
+front-end, canceller, coefficient store and line controller commands, 22 to
+36 s on the error former's, 34 s (row 20) and 54 to 57 s on the updater's.
+
+Each test command first runs once in an unmutated copy of the tree, and it
+must pass there. Its time T, taken in the same run, sets the wall-clock limit
+of every row that uses the command to 4T + 600 s, so a loaded machine does
+not end a row. A row that reaches its limit fails ``make mutants`` and is
+never counted as a kill. A mutant that hangs the design is caught well before
+that by its testbench's cycle watchdog or fixed run length, which is a kill.
+At the limit the row's whole process group is ended, so no make or compiler
+outlives the row's copy. Commands that differ only in the tests they run
+first share one unmutated run. ``make -n mutants`` prints the commands and
+runs nothing.
 
 8 Not Yet Covered
 =================
@@ -532,7 +572,7 @@ its build folder (9 lines and 3 branches in the last run).
 =================
 
 ``.ci/run`` installs the packages it lacks (ccache among them) and runs one
-make over every part (``make -k test coverage mutants formal lint elab``), on
+make over every part (``make -k test coverage formal mutants lint elab``), on
 as many jobs as ``nproc`` gives. Each configuration of each top-level
 testbench is built once, with coverage for the canceller, and Verilator's
 split C++ is compiled at -O1 by a make that shares the same job slots. Every
@@ -623,6 +663,29 @@ each binary.
 default of -Os and runs no slower, and -O2 saves about 4 % of run time for
 35 % more compile time, a difference within the noise of a loaded machine.
 
+The unit testbenches take far longer to build than to run. At Verilator's
+default of -Os the error former's 16-line build took 200 s of CPU time and its
+run under 1 s, and the updater's 2-line, 4-tone build about 130 s for a run of
+0.3 s. Their makefiles therefore compile the C++ at -O0, as the canceller's
+and the line controller's already did. The runs then take about five times as
+long (72 s instead of 15 s for the updater's 16-line first seed). The 16-line
+builds about break even, and the small builds, on which the mutant rows run,
+save more than half. The table below gives both unit tests whole (``make -f
+dv/unit/ef/ef.mk ef-test`` and ``make -f dv/unit/updater/updater.mk
+upd-test``), each run alone with every compile missing the compiler cache, at
+a load average of 7 to 17 on 8 cores. The summaries that both testbenches
+print were the same at both levels. The error former's -Os figure is its four
+builds and one run of each, timed apart.
+
+.. table:: Unit tests by C++ optimization level, CPU time
+
+   ============================================  =======  =======
+   Unit test                                     -Os      -O0
+   ============================================  =======  =======
+   Error former and monitor, 4 builds, 12 runs   446 s    183 s
+   Updater, 5 builds, 15 runs                    545 s    508 s
+   ============================================  =======  =======
+
 With the tasks out of line, the 53 default-build runs of the test list, run
 on the -Os binary one by one with the plusargs that ``make test`` gives, had
 the same results as before: 50 passed, and join_strong (seeds 1 and 2) and
@@ -687,6 +750,23 @@ cores, the rest would take roughly 25 more minutes on two, which puts the
 whole run near 100 minutes, inside the 120-minute landing limit but with
 little margin. This projection is reasoning from the two runs, not a
 measurement.
+
+No whole run has been timed since the mutant rows moved to their small builds
+(Section 7.3), the error former's and the updater's testbenches went to -O0
+(Section 9.2) and the proofs were put ahead of the mutant rows. The part times
+give a projection. The canceller's 28 moved rows and their seven unmutated
+runs took 913 s of CPU time together, measured one at a time. On their former
+commands they would take about 2,470 s, counting each row of the error former,
+updater and coefficient store at the share of its command's unmutated run that
+those rows took on the small builds at the old optimization level (0.81, 0.85
+and 0.43), and every other row at its new time. With the 300 s saved in the
+two unit tests, a whole run spends about 1,850 s less CPU time, about 15
+minutes on two cores. The top-level runs being added to the test list, about
+30 lines of at most about a minute each, with stream_pause_in_tone at about
+two minutes in each of its two builds, take up to about 1,900 s of CPU time,
+about 16 minutes on two cores. Their times were not measured here. A 2-core
+run is so projected at about 100 minutes, inside the 120-minute landing limit
+but still over the aim of 75 minutes.
 
 In the 6-core run every part passed except ``make test``, which failed only on
 the 8-line sync_overrun run, listed as a known failure after that run began.
