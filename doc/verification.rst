@@ -668,14 +668,13 @@ default of -Os the error former's 16-line build took 200 s of CPU time and its
 run under 1 s, and the updater's 2-line, 4-tone build about 130 s for a run of
 0.3 s. Their makefiles therefore compile the C++ at -O0, as the canceller's
 and the line controller's already did. The runs then take about five times as
-long (72 s instead of 15 s for the updater's 16-line first seed). The 16-line
-builds about break even, and the small builds, on which the mutant rows run,
-save more than half. The table below gives both unit tests whole (``make -f
-dv/unit/ef/ef.mk ef-test`` and ``make -f dv/unit/updater/updater.mk
-upd-test``), each run alone with every compile missing the compiler cache, at
-a load average of 7 to 17 on 8 cores. The summaries that both testbenches
-print were the same at both levels. The error former's -Os figure is its four
-builds and one run of each, timed apart.
+long (72 s instead of 15 s for the updater's 16-line first seed). The
+updater's 16-line builds about break even, and its small builds and every
+build of the error former save half or more. The table below gives both unit
+tests whole (``ef-test`` and ``upd-test``), each run alone with every compile
+missing the compiler cache, at a load average of 7 to 17 on 8 cores. The
+summaries that both testbenches print were the same at both levels. The error
+former's -Os figure is its four builds and one run of each, timed apart.
 
 .. table:: Unit tests by C++ optimization level, CPU time
 
