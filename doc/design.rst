@@ -55,6 +55,11 @@ of a tone for the lanes also needs ``egr_ing_free`` of at least G,
 a symbol also needs ``lc_ing_sym_ready``. Because the order FIFO is the only
 credit, egress backpressure stops admission and never stalls the lanes.
 
+The beat that starts a symbol takes the offered tone count as it enters
+admission, and again in every cycle in which it waits there, together with its
+own last-beat check, so the symbol applies the count offered in the cycle
+before its boundary. The later beats are checked against that count.
+
 Every beat takes SYNC_LOG2 with it from the port register or the skid entry,
 as the register stood in its acceptance cycle. The beat that starts a symbol
 classifies itself with its own value, and the later beats of the symbol use

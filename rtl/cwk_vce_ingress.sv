@@ -83,6 +83,7 @@ module cwk_vce_ingress
     logic                  cut_count;
     logic                  abort_tone;
     logic                  first_error;
+    logic                  start_fault;
     logic [SYMBOL_W-1:0]   sym_symbol;
     logic                  sym_sync;
     logic [SYMBOL_W-1:0]   cut_symbol;
@@ -165,19 +166,10 @@ module cwk_vce_ingress
   logic      [             3:0] frame_sync_log2_q;
   logic      [    SYMBOL_W-1:0] frame_sync_mask_q;
 
-  // tone count, registered from its source
-  logic      [  TONE_CNT_W-1:0] live_tone_count_q;
-  logic      [TUSER_TONE_W-1:0] live_last_tone_q;
+  // last tone at the offered count
+  logic      [TUSER_TONE_W-1:0] offered_last_tone;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_tone_count_q <= TONE_CNT_W'(MAX_TONES);
-      live_last_tone_q  <= TUSER_TONE_W'(MAX_TONES - 1);
-    end else begin
-      live_tone_count_q <= store_ing_tone_count;
-      live_last_tone_q  <= TUSER_TONE_W'(store_ing_tone_count - TONE_CNT_W'(1));
-    end
-  end
+  assign offered_last_tone = TUSER_TONE_W'(store_ing_tone_count - TONE_CNT_W'(1));
 
   // ==========================================================================
   // Classification
@@ -193,6 +185,7 @@ module cwk_vce_ingress
   logic                       pos_bad;
   logic                       at_last_open;
   logic                       at_last_start;
+  logic                       start_fault;
   logic                       error_start;
   logic                       error_open;
   logic                       bypass;
@@ -213,9 +206,10 @@ module cwk_vce_ingress
                          || (in_user.line_valid != frame_valid_q);
   assign pos_bad = (in_user.tone != frame_exp_tone_q) || (in_user.group != frame_exp_group_q);
   assign at_last_open = (in_user.tone == frame_last_tone_q) && (in_user.group == LAST_GROUP);
-  assign at_last_start = (live_last_tone_q == '0) && (LAST_GROUP == '0);
+  assign at_last_start = (offered_last_tone == '0) && (LAST_GROUP == '0);
 
-  assign error_start = !zero_pos || sync_bad || (in_beat.last != at_last_start);
+  assign start_fault = !zero_pos || sync_bad;
+  assign error_start = start_fault || (in_beat.last != at_last_start);
   assign error_open = pos_bad || fields_bad || sync_bad || (in_beat.last != at_last_open);
   assign bypass = starts ? error_start : (frame_error_q || error_open);
 
@@ -229,12 +223,13 @@ module cwk_vce_ingress
     classified.cut_count   = starts && frame_open_q && !frame_error_q;
     classified.abort_tone  = !starts && frame_tone_open_q && error_open;
     classified.first_error = starts ? error_start : (!frame_error_q && error_open);
+    classified.start_fault = start_fault;
     classified.cut_symbol  = frame_symbol_q;
     classified.cut_sync    = frame_sync_q;
     if (starts) begin
       classified.sym_symbol = in_user.symbol;
       classified.sym_sync   = in_user.sync;
-      classified.tone_count = live_tone_count_q;
+      classified.tone_count = store_ing_tone_count;
       classified.sync_log2  = in_beat.sync_log2;
     end else begin
       classified.sym_symbol = frame_symbol_q;
@@ -297,9 +292,22 @@ module cwk_vce_ingress
     end
   end
 
+  // A first beat held here takes the offered count again in every cycle, so
+  // its boundary applies the count offered in the cycle before.
+  logic start_wait;
+  logic start_bypass;
+
+  assign start_wait   = admit_valid_q && admit_beat_q.sym_first && !admit;
+  assign start_bypass = admit_beat_q.start_fault || (admit_beat_q.beat.last != at_last_start);
+
   always_ff @(posedge clk) begin
     if (admit_load) begin
       admit_beat_q <= classified;
+    end else if (start_wait) begin
+      admit_beat_q.lanes       <= !start_bypass;
+      admit_beat_q.tone_first  <= !start_bypass;
+      admit_beat_q.first_error <= start_bypass;
+      admit_beat_q.tone_count  <= store_ing_tone_count;
     end
   end
 
@@ -336,11 +344,16 @@ module cwk_vce_ingress
         frame_symbol_q     <= in_user.symbol;
         frame_sync_q       <= in_user.sync;
         frame_valid_q      <= in_user.line_valid;
-        frame_last_tone_q  <= live_last_tone_q;
-        frame_tone_count_q <= live_tone_count_q;
+        frame_last_tone_q  <= offered_last_tone;
+        frame_tone_count_q <= store_ing_tone_count;
         frame_sync_log2_q  <= in_beat.sync_log2;
         frame_sync_mask_q  <= start_sync_mask;
       end
+    end else if (start_wait) begin
+      frame_error_q      <= start_bypass;
+      frame_tone_open_q  <= !start_bypass && (LAST_GROUP != '0);
+      frame_last_tone_q  <= offered_last_tone;
+      frame_tone_count_q <= store_ing_tone_count;
     end
   end
 
