@@ -58,7 +58,9 @@ credit, egress backpressure stops admission and never stalls the lanes.
 The beat that starts a symbol takes the offered tone count as it enters
 admission, and again in every cycle in which it waits there, together with its
 own last-beat check, so the symbol applies the count offered in the cycle
-before its boundary. The later beats are checked against that count.
+before its boundary. The later beats are checked against that count, and
+``ing_store_sym_tone_count`` carries it to the store from the cycle after the
+boundary.
 
 Every beat takes SYNC_LOG2 with it from the port register or the skid entry,
 as the register stood in its acceptance cycle. The beat that starts a symbol
@@ -180,9 +182,29 @@ holds and to its fixed latency, and ``host_bmc`` checks the same at 2 lines and
 3.4 Zero Fill
 -------------
 
-When the requested tone count rises above the count in use, the store writes
-zero words to the added tones in free write slots and then offers the new
-count. A lower count is offered at once.
+The ingress gives the store the count in use on ``ing_store_sym_tone_count``,
+registered from the boundary cycle. The offered count
+``store_ing_tone_count`` is formed combinationally from the requested count,
+the count in use and ``offered_q``, which follows the offered count one cycle
+late. A request that is not above the count in use is offered in its own
+cycle, which is the cycle after the access phase.
+
+A request above the count in use, other than the count already offered, is a
+raise. While it is pending the store offers ``offered_q`` or the count in use,
+whichever is lower, and raises ``store_reg_fill_busy``. The fill starts once
+``offered_q`` is at most the count in use, so a boundary in the start cycle,
+which applies the count offered in the cycle before, cannot apply a count above
+the fill's first tone. The first tone is the count in use of the start cycle.
+The fill writes one zero word a cycle in the slots that commit bursts leave
+free, and it waits while ``query_locked`` holds for its tone, which covers
+flight, a pending commit and the tones of a running pass not yet committed.
+At the last word ``offered_q`` takes the requested count, which is then
+offered from the next cycle, the one in which the word reaches the RAM.
+Requests above MAX_TONES are clamped to it, so a fill always ends.
+
+The checker ``a_fill_tone_unused`` holds every fill write at or above the
+count in use and the offered counts of its cycle and the cycle before, and
+``a_fill_tone_idle`` keeps it off the tones in flight.
 
 4 Update Path
 =============

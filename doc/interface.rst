@@ -860,9 +860,10 @@ The writes in the table below are refused with PSLVERR and change nothing.
    TONE_SCALE0-15   any line is JOINING or ACTIVE
    ===============  ================================================================================
 
-A raised count is pending from its write until the cycle after TONE_COUNT_CUR
-first shows it. The zero fill, a busy host access and the scale lock are
-judged in the access phase, the other checks on the value written.
+A count that starts a zero fill (Section 11) is pending from its write until
+the cycle after TONE_COUNT_CUR first shows it. The zero fill, a busy host
+access and the scale lock are judged in the access phase, the other checks on
+the value written.
 
 BUILD holds NUM_LINES in [4:0], MAX_TONES in [20:8], JOIN_EN in bit 24 and
 FEQ_TRACK_EN in bit 25.
@@ -978,6 +979,7 @@ word or resource is given in the table below.
    HOST_CMD while an access is busy                               Refused with PSLVERR
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
+   TONE_COUNT access phase in the cycle before a boundary         The boundary applies the old count
    First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
    First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
    Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
@@ -987,10 +989,39 @@ word or resource is given in the table below.
 11 Tone Count
 =============
 
-TONE_COUNT takes effect at a symbol boundary. When it rises, the block first
-zeroes the coefficient words of the added tones, with the ZERO_FILL status bit
-(STATUS bit 0) set, and the new count applies from the first symbol boundary
-after that. TONE_COUNT_CUR shows the count that the next boundary will apply.
+TONE_COUNT holds the requested tone count, and TONE_COUNT_CUR shows the offered
+count, which is the count that the next symbol boundary will apply. Every
+boundary applies the count that TONE_COUNT_CUR showed in the cycle before it.
+The count in use is the count that the last boundary applied, and it is
+MAX_TONES after reset.
+
+A write that is not above the count in use is offered from the cycle after its
+access phase. On an idle block, a symbol whose first beat is accepted in that
+cycle or later takes the new count, and one whose first beat is accepted in the
+access phase takes the old one. This holds for a count that lies above the
+offered count as well, because the tones up to the count in use still hold
+their coefficients.
+
+A write above the count in use starts a zero fill, with the ZERO_FILL status
+bit (STATUS bit 0) set. The block writes zero to words 0 to W - 1 of every tone
+from the count in use up to the new count, in the write slots of Section 5.3.
+TONE_COUNT_CUR shows the new count from the cycle in which the fill's last
+coefficient write is presented at the RAM port, and the status bit clears in
+that cycle. Until then, TONE_COUNT_CUR shows the lowest of the count it showed
+in the access phase and the counts in use from the next cycle on. No symbol
+that starts during the fill therefore uses a tone that the fill writes. The
+fill also waits for each tone while it is in flight or while the running pass
+has read and not yet committed it, so every tone of every symbol reads
+coefficient words of one epoch.
+
+The count in use that decides the fill and gives its first tone is taken in the
+cycle after the access phase. When the count TONE_COUNT_CUR showed in the
+access phase is above that count in use, it is taken one cycle later instead,
+after a boundary in the cycle after the access phase. If that boundary applies
+a count at or above the new one, no fill runs and the new count is offered from
+the second cycle after the access phase. A write of the count that
+TONE_COUNT_CUR shows in its access phase starts no fill.
+
 Software loads the added tones' taps before it raises the count.
 
 12 Reset

@@ -82,6 +82,7 @@ module cwk_vce
   logic                  ing_lc_sym_start;
   line_set_t             ing_lc_sym_valid;
   logic [TONE_CNT_W-1:0] ing_all_sym_tone_count;
+  logic [TONE_CNT_W-1:0] ing_store_sym_tone_count;
   logic [           3:0] ing_all_sym_sync_log2;
   logic                  ing_reg_symbol;
   logic                  ing_reg_malformed;
@@ -226,6 +227,7 @@ module cwk_vce
     .ing_lc_sym_valid         (ing_lc_sym_valid),
     .ing_lc_sym_epoch         (ing_lc_sym_epoch),
     .ing_all_sym_tone_count   (ing_all_sym_tone_count),
+    .ing_store_sym_tone_count (ing_store_sym_tone_count),
     .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
     .ing_reg_symbol           (ing_reg_symbol),
     .ing_reg_malformed        (ing_reg_malformed),
@@ -287,6 +289,7 @@ module cwk_vce
     .clk                      (clk),
     .rst_n                    (rst_n_sync),
     .cfg_tone_count           (reg_all_cfg.tone_count),
+    .ing_store_sym_tone_count (ing_store_sym_tone_count),
     .coef_ram_rd_en           (coef_ram_rd_en),
     .coef_ram_rd_addr         (coef_ram_rd_addr),
     .coef_ram_wr_en           (coef_ram_wr_en),

@@ -8,8 +8,9 @@ module cwk_vce_coef_store
   input logic clk,
   input logic rst_n,
 
-  // configuration
+  // configuration and the count in use
   input logic [TONE_CNT_W-1:0] cfg_tone_count,
+  input logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
 
   // coefficient RAM
   output logic                   coef_ram_rd_en,
@@ -156,6 +157,7 @@ module cwk_vce_coef_store
     .store_reg_host_done       (store_reg_host_done),
     .store_reg_host_rdata      (store_reg_host_rdata),
     .cfg_tone_count            (cfg_tone_count),
+    .ing_store_sym_tone_count  (ing_store_sym_tone_count),
     .store_ing_tone_count      (store_ing_tone_count),
     .store_reg_fill_busy       (store_reg_fill_busy),
     .coef_rd_taken             (canc_store_rd_en),

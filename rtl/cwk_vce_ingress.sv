@@ -48,6 +48,7 @@ module cwk_vce_ingress
     output line_set_t                   ing_lc_sym_valid,
     output logic       [   EPOCH_W-1:0] ing_lc_sym_epoch,
     output logic       [TONE_CNT_W-1:0] ing_all_sym_tone_count,
+    output logic       [TONE_CNT_W-1:0] ing_store_sym_tone_count,
     output logic       [           3:0] ing_all_sym_sync_log2,
     output logic                        ing_reg_symbol,
     output logic                        ing_reg_malformed,
@@ -462,6 +463,7 @@ module cwk_vce_ingress
   assign ing_lc_sym_valid = admit_beat_q.beat.user.line_valid;
   assign ing_lc_sym_epoch = admit_beat_q.beat.pass_epoch;
   assign ing_all_sym_tone_count = sym_start ? admit_beat_q.tone_count : sym_tone_count_q;
+  assign ing_store_sym_tone_count = sym_tone_count_q;
   assign ing_all_sym_sync_log2 = sym_start ? admit_beat_q.sync_log2 : sym_sync_log2_q;
   assign ing_reg_symbol = sym_start;
   assign ing_reg_malformed           = (marker_now && admit_beat_q.cut_count)

@@ -25,6 +25,7 @@ module cwk_vce_store_host
 
   // tone count
   input  logic [TONE_CNT_W-1:0] cfg_tone_count,
+  input  logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
   output logic [TONE_CNT_W-1:0] store_ing_tone_count,
   output logic                  store_reg_fill_busy,
 
@@ -120,14 +121,22 @@ module cwk_vce_store_host
   // ==========================================================================
   // Tone count and zero fill
   // ==========================================================================
-  logic [  TONE_CNT_W-1:0] tone_count_q;
+  // A request above the count in use, which the last symbol boundary applied,
+  // zero-fills the tones from that count up. Any other request is offered in
+  // its own cycle. While a raise is pending the offered count is held at or
+  // below the count in use, and the fill starts only once the ingress took
+  // such a count, so no symbol that can still start a tone reaches a tone
+  // the fill writes.
+  logic [  TONE_CNT_W-1:0] offered_q;
   logic [  TONE_CNT_W-1:0] requested_count;
+  logic [  TONE_CNT_W-1:0] held_count;
+  logic [  TONE_CNT_W-1:0] offered_count;
+  logic                    raise_pending;
   logic                    fill_q;
   logic [      TONE_W-1:0] fill_tone_q;
   logic [      TONE_W-1:0] fill_last_tone_q;
   logic [LANE_CYCLE_W-1:0] fill_word_q;
   logic                    fill_rise;
-  logic                    fill_lower;
   logic                    fill_go;
   logic                    fill_word_last;
   logic                    fill_done;
@@ -136,8 +145,16 @@ module cwk_vce_store_host
   assign requested_count = (cfg_tone_count > TONE_CNT_W'(MAX_TONES)) ?
                            TONE_CNT_W'(MAX_TONES) : cfg_tone_count;
 
-  assign fill_rise = !fill_q && (requested_count > tone_count_q);
-  assign fill_lower = !fill_q && (requested_count < tone_count_q);
+  assign raise_pending = (requested_count > ing_store_sym_tone_count)
+                         && (requested_count != offered_q);
+  assign held_count = (offered_q > ing_store_sym_tone_count) ? ing_store_sym_tone_count
+                                                             : offered_q;
+  assign offered_count = raise_pending ? held_count : requested_count;
+
+  // offered_q lags the offered count by a cycle, so a fill starts only when
+  // the count a boundary may apply in this cycle is no higher than its first
+  // tone
+  assign fill_rise = !fill_q && raise_pending && (offered_q <= ing_store_sym_tone_count);
 
   assign fill_go = fill_q && !coef_wr_taken && !query_locked[QUERY_FILL];
   assign fill_word_last = (fill_word_q == LANE_CYCLE_W'(COEF_WORDS - 1));
@@ -145,9 +162,9 @@ module cwk_vce_store_host
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tone_count_q <= TONE_CNT_W'(MAX_TONES);
-    end else if (fill_lower || fill_done) begin
-      tone_count_q <= fill_done ? {1'b0, fill_last_tone_q} + 1'b1 : requested_count;
+      offered_q <= TONE_CNT_W'(MAX_TONES);
+    end else begin
+      offered_q <= fill_done ? requested_count : offered_count;
     end
   end
 
@@ -164,7 +181,7 @@ module cwk_vce_store_host
       fill_tone_q      <= '0;
       fill_last_tone_q <= '0;
     end else if (fill_rise) begin
-      fill_tone_q      <= tone_count_q[TONE_W-1:0];
+      fill_tone_q      <= ing_store_sym_tone_count[TONE_W-1:0];
       fill_last_tone_q <= TONE_W'(requested_count - 1'b1);
     end else if (fill_go && fill_word_last) begin
       fill_tone_q <= fill_tone_q + 1'b1;
@@ -179,8 +196,8 @@ module cwk_vce_store_host
     end
   end
 
-  assign store_ing_tone_count = tone_count_q;
-  assign store_reg_fill_busy  = fill_q || (requested_count > tone_count_q);
+  assign store_ing_tone_count = offered_count;
+  assign store_reg_fill_busy  = raise_pending;
 
   // ==========================================================================
   // Host access

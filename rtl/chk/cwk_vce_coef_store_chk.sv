@@ -10,6 +10,7 @@ module cwk_vce_coef_store_chk
   input logic                  clk,
   input logic                  rst_n,
   input logic [TONE_CNT_W-1:0] cfg_tone_count,
+  input logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
 
   // RAM ports
   input logic                   coef_ram_rd_en,
@@ -81,7 +82,8 @@ module cwk_vce_coef_store_chk
   input logic                                flight_all_commit_burst,
   input logic                                flight_all_commit_last,
   input logic                                host_store_coef_wr_en,
-  input logic [ COEF_ADDR_W-1:0]             host_store_coef_wr_addr
+  input logic [ COEF_ADDR_W-1:0]             host_store_coef_wr_addr,
+  input logic                                host_fill_wr_en
 );
 
   default clocking cb @(posedge clk);
@@ -375,19 +377,49 @@ module cwk_vce_coef_store_chk
     store_ing_tone_count <= TONE_CNT_W'(MAX_TONES) && store_ing_tone_count != '0
     || cfg_tone_count == '0);
 
-  a_tone_count_lower :
+  // a count not above the count in use is offered in the cycle it is asked for
+  a_tone_count_offered :
   assert property (
-    !store_reg_fill_busy && (cfg_tone_count < store_ing_tone_count)
-    |=> store_ing_tone_count == $past(
-      cfg_tone_count
-  ));
+    !store_reg_fill_busy && (cfg_tone_count <= TONE_CNT_W'(MAX_TONES))
+    |-> store_ing_tone_count == cfg_tone_count);
+
+  a_tone_count_fill_asked :
+  assert property (
+    store_reg_fill_busy |-> cfg_tone_count > ing_store_sym_tone_count
+                            && store_ing_tone_count <= ing_store_sym_tone_count);
 
   a_tone_count_rise_filled :
-  assert property (store_ing_tone_count > $past(
-      store_ing_tone_count
-  ) |-> $past(
-      store_reg_fill_busy
-  ));
+  assert property (
+    store_ing_tone_count > $past(store_ing_tone_count)
+    && store_ing_tone_count > ing_store_sym_tone_count
+    |-> $past(store_reg_fill_busy));
+
+  // A fill write lands on no tone in flight, none below the count of the
+  // symbol in progress, and none that a boundary in this cycle or a later one
+  // can apply.
+  logic [TONE_CNT_W-1:0] offered_before_q;
+  logic [TONE_CNT_W-1:0] fill_write_tone;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_before_q <= TONE_CNT_W'(MAX_TONES);
+    end else begin
+      offered_before_q <= store_ing_tone_count;
+    end
+  end
+
+  assign fill_write_tone = {1'b0, host_write_tone};
+
+  a_fill_tone_idle :
+  assert property (
+    host_fill_wr_en |-> host_store_coef_wr_en && !host_in_table
+                        && !(ing_store_flight_start && (ing_store_flight_tone == host_write_tone)));
+
+  a_fill_tone_unused :
+  assert property (
+    host_fill_wr_en |-> fill_write_tone >= ing_store_sym_tone_count
+                        && fill_write_tone >= offered_before_q
+                        && fill_write_tone >= store_ing_tone_count);
 
   // ==========================================================================
   // Cover points
@@ -411,6 +443,11 @@ module cwk_vce_coef_store_chk
   c_fill_busy :
   cover property ($rose(store_reg_fill_busy));
 
+  c_fill_below_offered :
+  cover property ($rose(store_reg_fill_busy) && $past(
+      store_ing_tone_count
+  ) > ing_store_sym_tone_count);
+
 endmodule
 
 bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
@@ -419,6 +456,7 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .clk                      (clk),
   .rst_n                    (rst_n),
   .cfg_tone_count           (cfg_tone_count),
+  .ing_store_sym_tone_count (ing_store_sym_tone_count),
   .coef_ram_rd_en           (coef_ram_rd_en),
   .coef_ram_rd_addr         (coef_ram_rd_addr),
   .coef_ram_wr_en           (coef_ram_wr_en),
@@ -480,5 +518,6 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .flight_all_commit_burst  (flight_all_commit_burst),
   .flight_all_commit_last   (flight_all_commit_last),
   .host_store_coef_wr_en    (host_store_coef_wr_en),
-  .host_store_coef_wr_addr  (host_store_coef_wr_addr)
+  .host_store_coef_wr_addr  (host_store_coef_wr_addr),
+  .host_fill_wr_en          (u_host.fill_go)
 );
