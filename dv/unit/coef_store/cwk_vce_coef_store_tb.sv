@@ -40,6 +40,7 @@ module cwk_vce_coef_store_tb;
   logic                          clk;
   logic                          rst_n;
   logic        [ TONE_CNT_W-1:0] cfg_tone_count;
+  logic        [ TONE_CNT_W-1:0] ing_store_sym_tone_count;
   logic                          coef_ram_rd_en;
   logic        [COEF_ADDR_W-1:0] coef_ram_rd_addr;
   logic        [     DATA_W-1:0] coef_ram_rd_data;
@@ -107,6 +108,7 @@ module cwk_vce_coef_store_tb;
     .clk                      (clk),
     .rst_n                    (rst_n),
     .cfg_tone_count           (cfg_tone_count),
+    .ing_store_sym_tone_count (ing_store_sym_tone_count),
     .coef_ram_rd_en           (coef_ram_rd_en),
     .coef_ram_rd_addr         (coef_ram_rd_addr),
     .coef_ram_rd_data         (coef_ram_rd_data),
@@ -231,7 +233,7 @@ module cwk_vce_coef_store_tb;
 
   task automatic fail(input string message);
     errors++;
-    if (errors <= 20) $display("ERROR [%0d] %s", cycle, message);
+    if (errors <= 20 || $test$plusargs("all_errors")) $display("ERROR [%0d] %s", cycle, message);
   endtask
 
   // ==========================================================================
@@ -247,6 +249,9 @@ module cwk_vce_coef_store_tb;
   int                  stat_host_waits;
   int                  stat_fills;
   int                  stat_lowers;
+  int                  stat_raises_in_use;
+  int                  stat_fills_held;
+  int                  stat_cuts;
   int                  stat_resets;
   int                  stat_flight_full;
   int                  stat_upd_reads;
@@ -262,6 +267,9 @@ module cwk_vce_coef_store_tb;
   int                  flight_tag        [int];
   int                  flight_life       [int];
   int                  flight_expect     [int];
+  bit                  flight_zero       [int];
+  bit                  flight_commit     [int];
+  bit                  zero_written      [int];
   int                  flight_ids        [$];
   int                  flight_next_id;
 
@@ -275,6 +283,8 @@ module cwk_vce_coef_store_tb;
 
   // ingress
   int                  sym_tones;
+  int                  sym_count_applied;
+  bit                  sym_count_due;
   int                  ing_tone;
   int                  ing_beat;
   int                  ing_flight;
@@ -343,6 +353,9 @@ module cwk_vce_coef_store_tb;
   int                  ef_left;
 
   // tone count
+  logic   [TONE_CNT_W-1:0] offered_before;
+  int                  count_burst;
+  bit                  fill_base_due;
   bit                  fill_busy_prev;
   bit                  fill_check;
   int                  fill_check_from;
@@ -379,6 +392,9 @@ module cwk_vce_coef_store_tb;
     flight_tag.delete();
     flight_life.delete();
     flight_expect.delete();
+    flight_zero.delete();
+    flight_commit.delete();
+    zero_written.delete();
     flight_ids.delete();
     job_tone.delete();
     job_beat.delete();
@@ -387,6 +403,8 @@ module cwk_vce_coef_store_tb;
     canc_word      = 0;
     canc_free_next = 1'b0;
     sym_tones      = 0;
+    sym_count_due  = 1'b0;
+    ing_store_sym_tone_count = TONE_CNT_W'(MAX_TONES);
     ing_tone       = 0;
     ing_beat       = 0;
     ing_next_cycle = 0;
@@ -421,6 +439,8 @@ module cwk_vce_coef_store_tb;
     host_seen.delete();
     ef_left    = 0;
     fill_check = 1'b0;
+    fill_base_due = 1'b0;
+    count_burst = 0;
     fill_host_touched.delete();
     cfg_tone_count         = TONE_CNT_W'(MAX_TONES);
     upd_store_pass_active  = 1'b0;
@@ -542,6 +562,11 @@ module cwk_vce_coef_store_tb;
     if (ing_beat == G) begin
       ing_beat = 0;
       ing_tone++;
+      // a symbol cut short by the next one's first beat
+      if (ing_tone < sym_tones && chance(1)) begin
+        sym_tones = ing_tone;
+        stat_cuts++;
+      end
       if (ing_tone == sym_tones) begin
         ing_tone  = 0;
         sym_tones = 0;
@@ -558,15 +583,17 @@ module cwk_vce_coef_store_tb;
       return;
     end
 
-    // symbol boundary
-    if (sym_tones == 0) begin
-      sym_tones = int'(store_ing_tone_count);
-      ing_mode  = $urandom_range(2, 0);
-    end
-
     if (flights_open() >= 3) return;
     if (job_tone.size() > 3 * G) return;
     if (store_ing_commit_pending && int'(store_ing_commit_tone) == ing_tone) return;
+
+    // symbol boundary, applying the count offered in the cycle before
+    if (sym_tones == 0) begin
+      sym_tones         = int'(offered_before);
+      sym_count_applied = sym_tones;
+      sym_count_due     = 1'b1;
+      ing_mode          = $urandom_range(2, 0);
+    end
 
     ing_flight = flight_next_id++;
     flight_ids.push_back(ing_flight);
@@ -574,6 +601,8 @@ module cwk_vce_coef_store_tb;
     flight_start[ing_flight] = cycle;
     flight_finish[ing_flight] = -1;
     flight_life[ing_flight] = life;
+    flight_zero[ing_flight] = 1'b0;
+    flight_commit[ing_flight] = 1'b0;
     flight_tag[ing_flight]    = (int'(store_ing_epoch)
                               + ((store_ing_pass_active && ing_tone < int'(store_ing_committed_below)) ? 1 : 0))
                               % 256;
@@ -781,11 +810,29 @@ module cwk_vce_coef_store_tb;
   // ==========================================================================
   // Tone count model
   // ==========================================================================
+  // Requests come alone or in short bursts, so some follow each other
+  // within one symbol.
   task automatic drive_tone_count();
     int next;
-    if (store_reg_fill_busy || $urandom_range(count_change_odds - 1, 0) != 0) return;
+    // a lower count first, so the first rise zero-fills under traffic
+    if (first_after_reset && life == 0) begin
+      cfg_tone_count = TONE_CNT_W'((MAX_TONES > 4) ? MAX_TONES / 2 : MAX_TONES - 1);
+      count_burst    = $urandom_range(30, 2);
+      return;
+    end
+    if (store_reg_fill_busy) return;
+    if (count_burst > 0) begin
+      count_burst--;
+      if (count_burst != 0) return;
+    end else if ($urandom_range(count_change_odds - 1, 0) != 0) begin
+      return;
+    end
     next = $urandom_range(MAX_TONES, 1);
+    if (store_ing_tone_count < ing_store_sym_tone_count && chance(50)) begin
+      next = $urandom_range(int'(ing_store_sym_tone_count), int'(store_ing_tone_count) + 1);
+    end
     cfg_tone_count = TONE_CNT_W'(next);
+    if (chance(40)) count_burst = $urandom_range(30, 2);
     if ($test$plusargs("trace")) $display("[%0d] tone count request %0d", cycle, next);
   endtask
 
@@ -809,6 +856,11 @@ module cwk_vce_coef_store_tb;
     end
 
     idle_inputs();
+    if (sym_count_due) begin
+      sym_count_due = 1'b0;
+      ing_store_sym_tone_count = TONE_CNT_W'(sym_count_applied);
+      if ($test$plusargs("trace")) $display("[%0d] boundary applied %0d", cycle, sym_count_applied);
+    end
     if (rst_n) begin
       drive_canceller();
       drive_ingress();
@@ -840,6 +892,17 @@ module cwk_vce_coef_store_tb;
       end else if (rq_owner[0] == OWNER_CANC) begin
         int id;
         id = rq_flight[0];
+        // Zero fill and commit words in one tone are two epochs. Zeros left
+        // by a fill that a reset cut short are not counted.
+        if (flight_life[id] == life) begin
+          bit mixed;
+          mixed = flight_zero[id] && flight_commit[id];
+          if (data == '0 && zero_written.exists(rq_addr[0])) flight_zero[id] = 1'b1;
+          if (data[127:120] == KIND_COMMIT) flight_commit[id] = 1'b1;
+          if (!mixed && flight_zero[id] && flight_commit[id]) begin
+            fail($sformatf("tone %0d read zero fill and committed words", flight_tone[id]));
+          end
+        end
         if (data[127:120] == KIND_COMMIT && int'(data[87:80]) == life && flight_life[id] == life
             && int'(data[95:88]) != flight_expect[id]) begin
           fail($sformatf(
@@ -949,6 +1012,8 @@ module cwk_vce_coef_store_tb;
         end
         read_val.delete(addr);
       end
+      if (data == '0) zero_written[addr] = 1'b1;
+      else zero_written.delete(addr);
       if (host_open && !host_ram && addr == host_addr) host_seen.push_back(data);
       if (data[127:120] == KIND_HOST && store_reg_fill_busy) fill_host_touched[addr] = 1'b1;
     end
@@ -1113,8 +1178,9 @@ module cwk_vce_coef_store_tb;
   // ==========================================================================
   longint                  epoch_seen_cycle;
   logic   [TONE_CNT_W-1:0] count_prev;
-  bit                      lower_due;
-  logic   [TONE_CNT_W-1:0] lower_value;
+  bit                      count_prev_busy;
+  bit                      raise_due;
+  logic   [TONE_CNT_W-1:0] offered_last;
 
   task automatic track_count();
     if (int'(store_ing_epoch) != tb_epoch % 256) fail("epoch counter differs from passes done");
@@ -1143,26 +1209,54 @@ module cwk_vce_coef_store_tb;
         end
       end
     end
-    if (store_reg_fill_busy && !fill_busy_prev) fill_host_touched.delete();
+    // A request above the count in use is a fill. Its first tone is the
+    // count in use of the first cycle in which the count offered in the
+    // cycle before is not above it.
+    if (count_prev_busy && store_ing_tone_count == cfg_tone_count) offered_last = cfg_tone_count;
+    raise_due = (int'(cfg_tone_count) > int'(ing_store_sym_tone_count))
+                && (cfg_tone_count != offered_last);
+    if (raise_due != store_reg_fill_busy) begin
+      fail($sformatf("fill busy %0b for request %0d, count in use %0d", store_reg_fill_busy,
+                     cfg_tone_count, ing_store_sym_tone_count));
+    end
+    if (store_reg_fill_busy && !fill_busy_prev) begin
+      fill_host_touched.delete();
+      fill_base_due = 1'b1;
+      if (offered_before > ing_store_sym_tone_count) stat_fills_held++;
+    end
+    if (fill_base_due && offered_before <= ing_store_sym_tone_count) begin
+      fill_base_due   = 1'b0;
+      fill_check_from = int'(ing_store_sym_tone_count);
+    end
     fill_busy_prev = store_reg_fill_busy;
-    if (store_ing_tone_count > count_prev) begin
-      fill_check      = 1'b1;
-      fill_check_from = int'(count_prev);
-      fill_check_to   = int'(store_ing_tone_count);
+
+    // Any other request is offered at once. A raise holds the offered count
+    // at or below the count in use until its fill's last write.
+    if (!store_reg_fill_busy && store_ing_tone_count != cfg_tone_count) begin
+      fail($sformatf("tone count %0d not offered, %0d seen", cfg_tone_count,
+                     store_ing_tone_count));
+    end
+    if (store_reg_fill_busy && store_ing_tone_count > ing_store_sym_tone_count) begin
+      fail($sformatf("count %0d offered above the count in use during a fill",
+                     store_ing_tone_count));
+    end
+    if (store_ing_tone_count > count_prev && count_prev_busy) begin
+      fill_check    = 1'b1;
+      fill_check_to = int'(store_ing_tone_count);
       stat_fills++;
       if ($test$plusargs("trace"))
-        $display("[%0d] count %0d -> %0d", cycle, count_prev, store_ing_tone_count);
+        $display("[%0d] fill %0d to %0d", cycle, fill_check_from, store_ing_tone_count);
+    end else if (store_ing_tone_count > count_prev) begin
+      if (store_ing_tone_count > ing_store_sym_tone_count && store_ing_tone_count > offered_last)
+        fail("count raised above the count in use without a fill");
+      stat_raises_in_use++;
     end else if (store_ing_tone_count < count_prev) begin
       stat_lowers++;
     end
-    count_prev = store_ing_tone_count;
-
-    // a lower count is offered in the next cycle
-    if (lower_due && store_ing_tone_count != lower_value) begin
-      fail($sformatf("lower tone count %0d not offered", lower_value));
-    end
-    lower_due   = !store_reg_fill_busy && (cfg_tone_count < store_ing_tone_count);
-    lower_value = cfg_tone_count;
+    count_prev      = store_ing_tone_count;
+    count_prev_busy = store_reg_fill_busy;
+    if (!store_reg_fill_busy) offered_last = store_ing_tone_count;
+    offered_before = store_ing_tone_count;
   endtask
 
   // ==========================================================================
@@ -1177,7 +1271,9 @@ module cwk_vce_coef_store_tb;
         fail("reset values wrong");
       end
       count_prev       = TONE_CNT_W'(MAX_TONES);
-      lower_due        = 1'b0;
+      count_prev_busy  = 1'b0;
+      offered_last     = TONE_CNT_W'(MAX_TONES);
+      offered_before   = TONE_CNT_W'(MAX_TONES);
       tap_due          = 1'b0;
       coef_due         = 1'b0;
       epoch_seen_cycle = -10;
@@ -1200,6 +1296,8 @@ module cwk_vce_coef_store_tb;
         flight_tag.delete(id);
         flight_life.delete(id);
         flight_expect.delete(id);
+        flight_zero.delete(id);
+        flight_commit.delete(id);
       end
     end
     cycle++;
@@ -1238,9 +1336,6 @@ module cwk_vce_coef_store_tb;
       forever #1 clk = ~clk;
     join_none
 
-    // a lower count first, so the first rise zero-fills under traffic
-    cfg_tone_count = TONE_CNT_W'((MAX_TONES > 4) ? MAX_TONES / 2 : MAX_TONES - 1);
-
     wait (cycle >= run_cycles);
     @(negedge clk);
 
@@ -1251,6 +1346,8 @@ module cwk_vce_coef_store_tb;
              stat_host_reads, stat_host_writes, stat_host_waits, stat_fills, stat_lowers,
              stat_resets);
     $display("updater reads %0d, error writes %0d", stat_upd_reads, stat_error_writes);
+    $display("raises within the count in use %0d, fills held for the ingress %0d, cuts %0d",
+             stat_raises_in_use, stat_fills_held, stat_cuts);
 
     // every scenario must have happened, or the run proves nothing
     if (stat_passes < min_passes) fail("too few passes finished");
@@ -1259,6 +1356,7 @@ module cwk_vce_coef_store_tb;
     if (stat_host_waits < 1) fail("no host coefficient write waited");
     if (stat_host_reads < 10 || stat_host_writes < 10) fail("too few host accesses");
     if (stat_fills < 1) fail("no zero fill finished");
+    if (stat_raises_in_use < 1) fail("no count was raised within the count in use");
     if (stat_resets < reset_count_goal) fail("fewer resets than asked");
     if (stat_flight_full < 1) fail("the flight set never filled");
 
