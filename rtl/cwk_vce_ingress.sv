@@ -306,7 +306,7 @@ module cwk_vce_ingress
       admit_beat_q <= classified;
     end else if (start_wait) begin
       admit_beat_q.lanes       <= !start_bypass;
-      admit_beat_q.tone_first  <= !start_bypass;
+      admit_beat_q.tone_first  <= !start_bypass && (admit_beat_q.beat.user.group == '0);
       admit_beat_q.first_error <= start_bypass;
       admit_beat_q.tone_count  <= store_ing_tone_count;
     end
