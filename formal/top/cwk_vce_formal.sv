@@ -820,6 +820,11 @@ module cwk_vce_formal
       assert (!open_start || !open_busy);
       assert (!admit_valid || !(u_dut.u_ingress.admit_beat_q.lanes
               && u_dut.u_ingress.admit_beat_q.abort_tone));
+      assert (!admit_valid || !(u_dut.u_ingress.admit_beat_q.sym_first
+              && u_dut.u_ingress.admit_beat_q.abort_tone));
+      assert (!admit_valid || !u_dut.u_ingress.admit_beat_q.sym_first
+              || u_dut.u_ingress.admit_beat_q.start_fault
+              || ((admit_user.tone == '0) && (admit_user.group == '0)));
       for (int stage = 0; stage < TRANSIT; stage++) begin
         assert (!transit_valid[stage] || !(transit_meta[stage].has_beat
                 && transit_meta[stage].abort));
