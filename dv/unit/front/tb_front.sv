@@ -65,6 +65,7 @@ module tb_front;
   logic                         ing_lc_sym_start;
   line_set_t                    ing_lc_sym_valid;
   logic       [ TONE_CNT_W-1:0] ing_all_sym_tone_count;
+  logic       [ TONE_CNT_W-1:0] ing_store_sym_tone_count;
   logic       [            3:0] ing_all_sym_sync_log2;
   logic                         ing_reg_symbol;
   logic                         ing_reg_malformed;
@@ -114,6 +115,7 @@ module tb_front;
       .ing_lc_sym_valid         (ing_lc_sym_valid),
       .ing_lc_sym_epoch         (ing_lc_sym_epoch),
       .ing_all_sym_tone_count   (ing_all_sym_tone_count),
+      .ing_store_sym_tone_count (ing_store_sym_tone_count),
       .ing_all_sym_sync_log2    (ing_all_sym_sync_log2),
       .ing_reg_symbol           (ing_reg_symbol),
       .ing_reg_malformed        (ing_reg_malformed),
@@ -581,6 +583,12 @@ module tb_front;
              ));
       end
       sym_next <= sym_next + 1;
+    end
+
+    // the store learns the symbol's count in the cycle after its boundary
+    if (rst_n && sym_start_q && ing_store_sym_tone_count !== exp_sym_q[sym_next-1].tone_count) begin
+      fail($sformatf("count in use %0d after symbol %0d start, want %0d",
+                     ing_store_sym_tone_count, sym_next - 1, exp_sym_q[sym_next-1].tone_count));
     end
 
     // pass state taken at the port, constant within a phase
