@@ -51,7 +51,7 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
    R13    Minor      A joiner silent on data symbols is taken as collapsed         Joining lines are judged on sync symbols only                 Monitor unit test, top-level test join_silent
    R14    Minor      A collapse on the last tones misses the next symbol's mask    The next symbol waits until the collapse counts are final     Monitor unit test of a crossing on the last tone, top-level
                                                                                                                                                  tests robust and collapse_last_tone
-   R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.51 symbols
+   R15    Minor      The pass length was optimistic                                Tap words of a commit written in parallel                     Top-level test pass_length: 5.98 symbols
    S1     Serious    A line that drops out of a join batch blocks the batch or     A line that has left the batch is left out of the completion  Updater unit test of the completing pass; model self-test.
                      later rejoins with raw sums                                   test and its partial sums are zeroed. A JOINING line outside  Top-level tests join_collapse and join_clear_incomplete
                                                                                    the symbol's sets still needs a full record

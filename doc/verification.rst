@@ -38,8 +38,9 @@ Its parts are listed below.
    Part              Function
    ================  =================================================================
    Stream source     AXI4-Stream master: back to back, full-load pacing of 17.5
-                     cycles a beat, random gaps, and beats at the latency limits of
-                     34, 49 and 64 cycles. Inserts each framing error kind on request
+                     cycles a beat from each acceptance or at that fixed rate,
+                     random gaps, and beats at the latency limits of 34, 49 and 64
+                     cycles. Inserts each framing error kind on request
    Stream sink       Egress ready always, random with a set percentage, or long stalls
    APB master        Register accesses, an access cut short by reset
    RAM models        Both SRAMs, two-cycle read, old data on a read of a word written
@@ -127,7 +128,8 @@ checks every egress beat in every test.
    backpressure            Egress ready at 40 %, long stalls and a 3,000-cycle hold
    random_mixed            Random source and sink modes, commands, framing errors, tone counts
    latency                 Latency at full-load pacing, at the beat limits and back to back (limit 96)
-   lane_busy               Lane busy over two full symbols at 143,750 cycles a symbol (limit 90 %)
+   lane_busy               Lane busy over two full symbols at 143,750 cycles a symbol, source at the
+                           fixed full-load rate (limit 90 %)
    update_pass             Three passes with RAM images against the model, a malformed sync symbol moves
                            nothing, an overrunning sync symbol stores nothing
    pass_backpressure       Egress held for 20,000 cycles while a pass runs, the pass completes once

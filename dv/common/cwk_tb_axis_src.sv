@@ -45,6 +45,8 @@ module cwk_tb_axis_src
   longint unsigned tone_start = 0;
   longint unsigned accepted = 0;
   bit              pace_long = 1'b0;
+  longint unsigned rate_target = 0;
+  bit              rate_idle = 1'b1;
   longint unsigned symbol_period = 0;
   longint unsigned symbol_start = 0;
   longint unsigned symbol_starts          [$];
@@ -58,6 +60,7 @@ module cwk_tb_axis_src
     rng          = rng_seed(seed, 1);
     next_allowed = 0;
     pace_long    = 1'b0;
+    rate_idle    = 1'b1;
   endtask
 
   task automatic set_gaps(input int unsigned percent, input int unsigned max_cycles);
@@ -122,6 +125,14 @@ module cwk_tb_axis_src
         earliest  = now + (pace_long ? longint'(PACE_LONG) : longint'(PACE_SHORT));
         pace_long = !pace_long;
       end
+      // A beat held at the port does not delay the ones after it, as from an
+      // FFT that writes its output at a fixed rate.
+      SRC_FIXED_RATE: begin
+        rate_target = rate_target + (pace_long ? longint'(PACE_LONG) : longint'(PACE_SHORT));
+        pace_long   = !pace_long;
+        earliest    = (rate_target > now) ? rate_target : now + 1;
+        if (queue.size() <= 1) rate_idle = 1'b1;
+      end
       SRC_RANDOM_GAPS: begin
         if (rng_below(rng, 100) < gap_percent) begin
           earliest = now + 1 + longint'(rng_range(rng, 1, int'(gap_max)));
@@ -172,6 +183,10 @@ module cwk_tb_axis_src
       end
       if (!tvalid || tready) begin
         if (queue.size() != 0 && cycle >= next_allowed) begin
+          if (rate_idle) begin
+            rate_target = cycle;
+            rate_idle   = 1'b0;
+          end
           tvalid <= 1'b1;
           tdata  <= queue[0].data;
           tuser  <= queue[0].user;

@@ -11,7 +11,8 @@ package cwk_tb_pkg;
     SRC_BACK_TO_BACK = 0,
     SRC_FULL_LOAD    = 1,
     SRC_RANDOM_GAPS  = 2,
-    SRC_BEAT_LIMITS  = 3
+    SRC_BEAT_LIMITS  = 3,
+    SRC_FIXED_RATE   = 4
   } src_mode_e;
 
   typedef enum int {

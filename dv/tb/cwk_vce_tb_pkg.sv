@@ -16,6 +16,7 @@ package cwk_vce_tb_pkg;
   import cwk_tb_pkg::SRC_FULL_LOAD;
   import cwk_tb_pkg::SRC_RANDOM_GAPS;
   import cwk_tb_pkg::SRC_BEAT_LIMITS;
+  import cwk_tb_pkg::SRC_FIXED_RATE;
   import cwk_tb_pkg::sink_mode_e;
   import cwk_tb_pkg::SINK_ALWAYS;
   import cwk_tb_pkg::SINK_RANDOM;

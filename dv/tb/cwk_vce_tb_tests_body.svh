@@ -704,7 +704,7 @@ task automatic test_lane_busy();
   backdoor_coefs(MAX_TONES, 2048);
   set_feq(1'b1);
   line_cmd(CMD_REJOIN, ALL_LINES);
-  tb.u_src.configure(SRC_FULL_LOAD, seed);
+  tb.u_src.configure(SRC_FIXED_RATE, seed);
   tb.u_sink.configure(SINK_ALWAYS, seed);
 
   reg_write(REG_COUNTER_CLEAR, 32'd1);

@@ -722,7 +722,8 @@ task automatic test_track_perturbed();
   real  clean_floor;
   real  impulse_mean;
   real  unused_share;
-  real  unused_real;
+  real  unused_start;
+  real  unused_floor;
   int   hits;
 
   start = rng;
@@ -741,8 +742,8 @@ task automatic test_track_perturbed();
 
   // the same start again, with impulses 20 dB above the clean floor
   apply_reset(8);
-  track_run(start, 1'b1, clean_floor + IMPULSE_ABOVE_DB, unused_real, unused_share,
-            impulse_mean, unused_real, hits);
+  track_run(start, 1'b1, clean_floor + IMPULSE_ABOVE_DB, unused_start, unused_share,
+            impulse_mean, unused_floor, hits);
   $display(
       "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d",
       mean_design, impulse_mean, impulse_mean - mean_design, ROBUST_DB, clean_floor,
@@ -845,7 +846,7 @@ task automatic test_pass_length();
   reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_EPOCH));
   reg_write(REG_COUNTER_CLEAR, 32'd1);
   lane_start = cwk_model_lane_cycles();
-  tb.u_src.configure(SRC_FULL_LOAD, seed);
+  tb.u_src.configure(SRC_FIXED_RATE, seed);
   start = tb.u_scoreboard.beats_in;
   send_symbol(sync_symbol(), MAX_TONES, ALL_LINES, DATA_PILOT);
   send_data_symbols(DATA_SYMBOLS, MAX_TONES, ALL_LINES, DATA_SMALL);
