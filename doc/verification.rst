@@ -355,8 +355,11 @@ properties do not read, which only widens the behaviour covered. The epoch
 and progress tasks take the monitor's verdict as a free input, constrained to
 a tone count from 1 to 4. Strengthening invariants tie the tracking counters
 to the ingress, FEQ, canceller, egress, flight table and commit state, and are
-asserted themselves. Each property is also written as concurrent SVA and bound
-into every top-level test. The results below were measured by ``make formal``.
+asserted themselves. The progress tasks assert the updater's pass and commit
+invariants of the epoch tasks as well, because their induction would otherwise
+start from a commit request raised during a burst. Each property is also
+written as concurrent SVA and bound into every top-level test. The results
+below were measured by ``make formal``.
 
 .. table:: Formal tasks
 

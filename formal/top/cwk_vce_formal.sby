@@ -47,13 +47,13 @@ bmc: abc bmc3
 
 [script]
 flight_prove: read_slang -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-epoch_prove: read_slang -D CWK_VCE_FORMAL_EPOCH -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-epoch_bmc: read_slang -D CWK_VCE_FORMAL_EPOCH -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+epoch_prove: read_slang -D CWK_VCE_FORMAL_PASS -D CWK_VCE_FORMAL_EPOCH -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+epoch_bmc: read_slang -D CWK_VCE_FORMAL_PASS -D CWK_VCE_FORMAL_EPOCH -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 stream_prove: read_slang -D CWK_VCE_FORMAL_STREAM -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 stream_bmc: read_slang -D CWK_VCE_FORMAL_STREAM -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-progress_prove: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-progress_bmc: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
-host_bmc: read_slang -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_HOST_WAIT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+progress_prove: read_slang -D CWK_VCE_FORMAL_PASS -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+progress_bmc: read_slang -D CWK_VCE_FORMAL_PASS -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
+host_bmc: read_slang -D CWK_VCE_FORMAL_PASS -D CWK_VCE_FORMAL_PROGRESS -D CWK_VCE_FORMAL_HOST_WAIT -D CWK_VCE_FORMAL_FLIGHT -D CWK_VCE_FORMAL_FREE_VERDICT -D CWK_VCE_FORMAL_BUSY -D CWK_VCE_NUM_LINES=2 -D CWK_VCE_MAX_TONES=4 -f rtl/cwk_vce.f cwk_vce_formal.sv --top cwk_vce_formal
 prep -flatten -top cwk_vce_formal
 cutpoint t:$mul
 cutpoint w:u_dut.u_canceller.u_out.round_y w:u_dut.u_error_former.energy_sum_s3 w:u_dut.u_error_former.power_sum_s3

@@ -658,7 +658,10 @@ module cwk_vce_formal
   // ==========================================================================
   // The watched tone's flight count and commit mark are tied to the flight
   // table, the commit lock and the updater's commit counters. Each line is
-  // proved with the properties above.
+  // proved with the properties above. The progress tasks prove the pass and
+  // commit lines as well. Without them their induction starts a commit wait
+  // from a request raised during a burst, which no run reaches, and the wait
+  // then outruns the bound.
   localparam int SLOTS = 3;
 
   logic [       SLOTS-1:0]             table_valid;
@@ -917,9 +920,15 @@ module cwk_vce_formal
 `ifdef CWK_VCE_FORMAL_EPOCH
   always_ff @(posedge clk) begin
     if (!init_q && design_ready) begin
-      // pass control
       assert (epoch_q == u_dut.store_ing_epoch);
+      assert (committed_q == watch_committed);
+    end
+  end
+`endif
 
+`ifdef CWK_VCE_FORMAL_PASS
+  always_ff @(posedge clk) begin
+    if (!init_q && design_ready) begin
       // With two lines a fold never has two other lines to fold, so no fold
       // pass starts and its sweeps and datapath stay idle.
       assert (!u_dut.u_line_ctrl.fold_pair_q);
@@ -933,6 +942,8 @@ module cwk_vce_formal
       assert (!u_dut.u_updater.u_fold.valid_s3);
       assert (u_dut.u_updater.u_fold.valid_mul == '0);
       assert (!u_dut.u_updater.u_fold.valid_s7);
+
+      // pass control
       assert (!upd_capture || !upd_active);
       assert (!upd_setup || upd_active);
       assert (!upd_run || upd_active);
@@ -961,6 +972,7 @@ module cwk_vce_formal
       assert (cmt_committed <= cmt_granted);
       assert (cmt_busy == (cmt_granted != cmt_committed));
       assert (!cmt_busy || (cmt_granted == cmt_committed + TONE_CNT_W'(1)));
+      assert (!(cmt_req && cmt_busy));
       assert (!(cmt_busy || cmt_req) || upd_active);
       assert (!cmt_req || (cmt_granted < cmt_ready));
       assert (!cmt_write || cmt_busy);
@@ -987,7 +999,6 @@ module cwk_vce_formal
 
       // commit mark
       assert (upd_setup || (store_committed_below == cmt_committed));
-      assert (committed_q == watch_committed);
     end
   end
 `endif
