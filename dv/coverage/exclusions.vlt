@@ -17,13 +17,13 @@ coverage_off -file "*rtl/cwk_vce_regs.sv" -lines 287-331
 // reach the line controller (checker assertion a_cmd_op_known), so the
 // default item of the command check cannot be reached.
 // text: default:              return 1'b1;
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 253
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 263
 
 // Same reason for the default item of the pending-operation update.
 // text: default: begin
-coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 324-325
+coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 334-335
 
 // The host access state is reset to IDLE and only loaded with its three
 // named states, so the default item of its update cannot be reached.
 // text: default:   state_q <= HOST_IDLE;
-coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 256
+coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 273
