@@ -7,11 +7,11 @@
 # ----------------------------------------------------------------------------
 # Every unit is laid out alone from one config and one SDC. The units that
 # synthesize to fewer than 40,000 cells at full size (make synth-units) are
-# laid out at full size. The updater (about 62,500 cells) is laid out whole
+# laid out at full size. The updater (about 63,000 cells) is laid out whole
 # at 2 lines and 4 tones, and its six submodules, each under 40,000 cells,
 # at full size, the fold datapath first. The block netlist of the netlist
 # tests is the 2-line, 4-tone build, as the smallest build still synthesizes
-# to about 76,000 cells.
+# to about 86,000 cells.
 PNR_BUILD           ?= build/pnr
 PNR_FULL_DEFINES    ?= CWK_RAM_MACRO=1
 PNR_REDUCED_DEFINES ?= CWK_RAM_MACRO=1 CWK_VCE_NUM_LINES=2 CWK_VCE_MAX_TONES=4
