@@ -1162,9 +1162,13 @@ module tb_updater;
     tone_count = (MAX_TONES < 16) ? MAX_TONES : 16;
     set_modes(2);
     randomize_pass(tone_count);
-    mon_upd_verdict.effective = LINE_MASK;
-    mon_upd_verdict.joining   = '0;
-    mon_upd_verdict.accepted  = LINE_MASK;
+    // every line in service, so nothing to clear and no joiner
+    mon_upd_verdict.effective   = LINE_MASK;
+    mon_upd_verdict.joining     = '0;
+    mon_upd_verdict.accepted    = LINE_MASK;
+    mon_upd_verdict.clear       = '0;
+    mon_upd_verdict.malformed   = 1'b0;
+    mon_upd_verdict.batch_lines = '0;
     case (kind)
       0: begin
         label                     = "directed saturation";
