@@ -49,7 +49,7 @@ TB_WAIVERS   := dv/common/cwk_tb.vlt dv/tb/cwk_vce_tb.vlt dv/tb/cwk_vce_tb_tasks
 TEST_LIST    := dv/tests/tests.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
-RTL_SOURCES   := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) $(RTL_WAIVERS)
+RTL_SOURCES   := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv formal/top/*_sva.sv) $(RTL_WAIVERS)
 TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv) $(TB_WAIVERS)
 MODEL_C       := $(wildcard dv/model/cwk_vce_model*.c)
 MODEL_SOURCES := $(MODEL_C) $(wildcard dv/model/*.h)
