@@ -264,11 +264,17 @@ order given below.
 After every tone the canceller leaves one cycle free on the coefficient read
 port, so the host and the update pass are served even when the source never
 pauses. The canceller therefore takes at most W consecutive cycles of the
-coefficient read port. A host read that takes the free cycle after a tone
-makes a waiting pass read wait for the next tone as well, so a pass read
-request waits at most 2W + 1 cycles. A host access takes its slot in the first
-cycle in which no client ahead of it takes the port and none of the holds of
-Section 9.6 applies.
+coefficient read port. A pass read request is granted in every cycle in which
+neither the canceller nor a host read takes the port, so it waits at most W
+cycles after the request or after the last host read that took a slot ahead
+of it. Each host read that takes the free cycle after a tone makes a waiting
+pass read wait for the next tone as well. Because the host ranks ahead of the
+pass, a software loop of host reads during a pass can take the free cycle
+after every tone, and the pass then reads only in the other free cycles. When
+the source never pauses, those lie at symbol boundaries alone. Such a loop can
+therefore hold a pass past the bound of 8 symbols for a sync symbol's updates.
+A host access takes its slot in the first cycle in which no client ahead of it
+takes the port and none of the holds of Section 9.6 applies.
 
 6 Framing Errors and Bypass
 ===========================

@@ -209,6 +209,9 @@ checks every egress beat in every test.
                            pass
    host_read_write_pass    A host read in the free cycle after a tone, then a host write, while a pass
                            waits for a coefficient read slot
+   host_read_loop_pass     HOST_CMD reads back to back for 12 symbols of a source that never pauses
+                           while a pass runs, host data, outputs and RAM images against the model
+   host_read_loop_full     The same at 2,048 tones and full load until the pass ends, its length
    host_write_long_fill    A host write behind a zero fill of 17,760 words, written after the fill
    tone_count_lower_raise  TONE_COUNT lowered from the 16 in use to 8 and raised to 12 with no boundary
                            between: no zero fill, STATUS bit 0 low, tones 8 to 11 keep their coefficients
@@ -413,13 +416,15 @@ with a pending commit, its tone read and not yet committed, the pass
 requesting a read of its tone and the cycle after, and for a region 0 tap
 write with FEQ tracking the window of tones the pass may have read. No slack
 cycle is allowed. The access must then complete exactly 1 cycle (write) or 4
-cycles (read) after its slot, and the pass's coefficient read request may
-wait at most 2W + 1 cycles, which a host read in the free cycle after a tone
-can cause. The top-level tests assert the same properties
-(``a_progress_host``, ``a_progress_host_latency``,
+cycles (read) after its slot. The pass's coefficient read request must be
+granted in every cycle that neither the canceller nor a host read takes, and
+may wait at most W cycles after the request or after the last host read slot.
+A host read loop can hold it for longer (host_read_loop_pass), so no bound
+holds for the whole wait. The top-level tests assert the same properties
+(``a_progress_host``, ``a_progress_host_latency``, ``a_pass_read_free_slot``,
 ``a_progress_host_pass_read``), and a watchdog catches a host access that
 never ends: at most MAX_TONES x W zero-fill writes ahead of it and 16,384
-other cycles. host_bmc passed to depth 42 in 39 seconds
+other cycles. host_bmc passed to depth 42 in 98 seconds
 (``make -f formal/top/formal.mk formal-top-host_bmc``). The deliberate test
 fault of the store that also holds a coefficient write for the whole pass,
 applied to a copy outside the product, failed the earlier form of host_bmc at

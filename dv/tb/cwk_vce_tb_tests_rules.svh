@@ -693,6 +693,202 @@ task automatic test_host_write_long_fill();
 endtask
 
 // ============================================================================
+// Host read loop while a pass runs under a source that never pauses
+// ============================================================================
+// The host reads coefficient words of a tone outside the count as fast as
+// the APB allows, for LOOP_SYMBOLS symbols behind the sync symbol. Host
+// reads rank ahead of the pass, and the free cycle after each tone is the
+// only one the canceller leaves, so the pass gets no read slot while the
+// loop runs. The test counts the commit writes in that time and measures
+// how long the pass takes.
+localparam int HOST_LOOP_SYMBOLS = 12;
+
+task automatic test_host_read_loop_pass();
+  /*verilator no_inline_task*/
+  int unsigned                  tones;
+  int unsigned                  spare;
+  int unsigned                  word_index;
+  int unsigned                  reads;
+  int                           epoch_before;
+  longint unsigned              start;
+  longint unsigned              sync_out;
+  longint unsigned              loop_end;
+  longint unsigned              pass_end;
+  longint unsigned              loop_commits;
+  longint unsigned              last_commit;
+  longint unsigned              commit_gap;
+  logic            [DATA_W-1:0] word;
+  bit              [DATA_W-1:0] model_word;
+  logic            [      31:0] part;
+  bit                           watching;
+
+  tones = (MAX_TONES >= 32) ? 16 : MAX_TONES;
+  spare = tones + 1;
+  if (spare >= MAX_TONES) begin
+    fail("the build has no tone outside the test's count");
+    return;
+  end
+  set_sync_log2(4);
+  next_symbol = 17;
+  bring_up(tones + 2, TAPS_UNITY, 256, ALL_LINES, 1'b1);
+  set_tone_count(tones);
+  seed_gate_pilots(tones);
+
+  tb.u_src.configure(SRC_BACK_TO_BACK, seed);
+  epoch_before = cwk_model_epoch();
+  start        = tb.u_scoreboard.beats_out;
+  send_symbol(sync_symbol(), tones, ALL_LINES, DATA_PILOT);
+  send_data_symbols(1, tones, ALL_LINES, DATA_SMALL);
+  feeding     = 1'b1;
+  source_gaps = 0;
+  fork
+    feed_source(tones);
+  join_none
+
+  // commit writes while the loop runs, and the end of the pass
+  loop_commits = 0;
+  last_commit  = 0;
+  commit_gap   = 0;
+  loop_end     = 0;
+  pass_end     = 0;
+  watching     = 1'b1;
+  fork
+    while (watching) begin
+      @(negedge tb.clk);
+      if (tb.coef_ram_wr_en === 1'b1 && int'(tb.coef_ram_wr_addr) < tones * COEF_STRIDE &&
+          loop_end == 0) begin
+        loop_commits++;
+        if (last_commit != 0 && tb.cycle - last_commit > commit_gap) begin
+          commit_gap = tb.cycle - last_commit;
+        end
+        last_commit = tb.cycle;
+      end
+      if (pass_end == 0 && cwk_model_pass_pending() == 0 && cwk_model_epoch() != epoch_before) begin
+        pass_end = tb.cycle;
+      end
+    end
+  join_none
+
+  // the loop starts once the sync symbol has left
+  while (tb.u_scoreboard.beats_out < start + tones * NUM_BEATS) @(posedge tb.clk);
+  sync_out   = tb.cycle;
+  reads      = 0;
+  word_index = 0;
+  reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, spare * COEF_STRIDE));
+  while (tb.u_scoreboard.beats_out < start + (HOST_LOOP_SYMBOLS + 1) * tones * NUM_BEATS) begin
+    reg_write(REG_HOST_CMD, 32'd0);
+    if (last_slverr) fail("host read refused");
+    word_index = (word_index + 1) % COEF_WORDS;
+    reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, spare * COEF_STRIDE + word_index));
+    do_host_wait();
+    for (int i = 0; i < NUM_HOST_DATA_REGS; i++) begin
+      reg_read(REG_HOST_RDATA0 + 12'(4 * i), part);
+      word[32*i+:32] = part;
+    end
+    cwk_model_ram_read(MODEL_RAM_COEF,
+                       int'(spare * COEF_STRIDE + (word_index + COEF_WORDS - 1) % COEF_WORDS),
+                       model_word);
+    if (word !== model_word) fail($sformatf("host read %032h, model %032h", word, model_word));
+    reads++;
+  end
+  loop_end = tb.cycle;
+  if (last_commit == 0) last_commit = sync_out;
+  if (loop_end - last_commit > commit_gap) commit_gap = loop_end - last_commit;
+
+  wait_pass_done(PASS_BOUND);
+  feeding = 1'b0;
+  watching = 1'b0;
+  if (source_gaps != 0) fail($sformatf("the source paused for %0d cycles", source_gaps));
+  if (cwk_model_epoch() != (epoch_before + 1) % 256) fail("no pass completed under the stream");
+  $display("host read loop: %0d reads in %0d cycles, %0d commit writes meanwhile", reads,
+           loop_end - sync_out, loop_commits);
+  $display("host read loop: longest run without a commit write in the loop %0d cycles",
+           commit_gap);
+  $display("host read loop: the pass ended %0d cycles after the sync symbol left, %0d after the loop",
+           pass_end - sync_out, pass_end - loop_end);
+  wait_traffic();
+  check_coef_image(tones);
+  check_tap_image(tones);
+  rules_check_words(spare, 1, 0, COEF_STRIDE - 1);
+endtask
+
+// ============================================================================
+// Host read loop during a pass at full size and full load
+// ============================================================================
+// The pass of a 2,048-tone sync symbol runs under one symbol per 143,750
+// cycles while the host polls word W of tone 0, which no pass touches, as
+// fast as the APB allows: HOST_CMD, HOST_STATUS until done, HOST_RDATA0.
+// The pass length is reported against the 8-symbol bound, which such a loop
+// may exceed.
+localparam int HOST_FULL_SYMBOLS = 14;
+
+task automatic test_host_read_loop_full();
+  /*verilator no_inline_task*/
+  localparam int HIGH_WORDS = COEF_STRIDE - COEF_WORDS;
+  logic            [DATA_W-1:0] written      [HIGH_WORDS];
+  logic            [DATA_W-1:0] word;
+  logic            [      31:0] part;
+  longint unsigned              start;
+  longint unsigned              sync_end;
+  longint unsigned              pass_end;
+  int unsigned                  reads;
+  real                          length;
+
+  if (HIGH_WORDS == 0) begin
+    fail("the build has no words at or above W");
+    return;
+  end
+  set_sync_log2(4);
+  next_symbol = 17;
+  backdoor_taps(MAX_TONES, TAPS_UNITY);
+  backdoor_coefs(MAX_TONES, 256);
+  set_feq(1'b1);
+  line_cmd(CMD_REJOIN, ALL_LINES);
+  for (int w = 0; w < HIGH_WORDS; w++) begin
+    written[w] = gen_coef_word(rng, RULES_MAGNITUDE);
+    do_host_write(MODEL_RAM_COEF, COEF_WORDS + w, written[w]);
+  end
+  seed_gate_pilots(MAX_TONES);
+
+  reg_write(REG_EVENT_STATUS, 32'hFF);
+  reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_EPOCH));
+  tb.u_src.configure(SRC_FIXED_RATE, seed);
+  start = tb.u_scoreboard.beats_in;
+  send_symbol(sync_symbol(), MAX_TONES, ALL_LINES, DATA_PILOT);
+  send_data_symbols(HOST_FULL_SYMBOLS, MAX_TONES, ALL_LINES, DATA_SMALL);
+  wait_beats_in(start + MAX_TONES * NUM_BEATS);
+  sync_end = tb.cycle;
+
+  // reads until the pass ends, the whole word first
+  do_host_read(MODEL_RAM_COEF, COEF_WORDS, word);
+  if (word !== written[0]) fail($sformatf("host read %032h, written %032h", word, written[0]));
+  reads = 1;
+  while (!tb.irq && tb.cycle < sync_end + HOST_FULL_SYMBOLS * SYMBOL_CYCLES) begin
+    reg_write(REG_HOST_CMD, 32'd0);
+    if (last_slverr) fail("host read refused");
+    do_host_wait();
+    reg_read(REG_HOST_RDATA0, part);
+    if (part !== written[0][31:0]) begin
+      fail($sformatf("host read %08h in HOST_RDATA0, written %08h", part, written[0][31:0]));
+    end
+    reads++;
+  end
+  while (!tb.irq && tb.cycle < sync_end + HOST_FULL_SYMBOLS * SYMBOL_CYCLES) @(posedge tb.clk);
+  pass_end = tb.cycle;
+  length   = real'(pass_end - sync_end) / real'(SYMBOL_CYCLES);
+  $display("RESULT host_loop_pass_length_symbols=%0.2f cycles=%0d reads=%0d limit=8", length,
+           pass_end - sync_end, reads);
+  if (!tb.irq) fail($sformatf("no pass ended within %0d symbols", HOST_FULL_SYMBOLS));
+
+  wait_traffic();
+  wait_pass_done(PASS_BOUND);
+  tb.u_src.configure(SRC_BACK_TO_BACK, seed);
+  check_coef_image(MAX_TONES);
+  check_tap_image(MAX_TONES);
+  rules_check_words(0, 1, COEF_WORDS, COEF_STRIDE - 1);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic dispatch_rules(input string name, output bit found);
@@ -707,6 +903,8 @@ task automatic dispatch_rules(input string name, output bit found);
     "host_high_words":       test_host_high_words();
     "host_read_write_pass":  test_host_read_write_pass();
     "host_write_long_fill":  test_host_write_long_fill();
+    "host_read_loop_pass":   test_host_read_loop_pass();
+    "host_read_loop_full":   test_host_read_loop_full();
     default:                 found = 1'b0;
   endcase
 endtask

@@ -62,9 +62,9 @@ module cwk_vce_formal
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
-  // A pass read waits for at most W canceller reads, a host read in the free
-  // cycle after them and W more canceller reads.
-  localparam int PASS_READ_WAIT = 2 * COEF_WORDS + 1;
+  // Host reads rank ahead of the pass, so a pass read waits for at most W
+  // canceller reads after its request or after the last host read slot.
+  localparam int PASS_READ_WAIT = COEF_WORDS;
   localparam int WAIT_W = 8;
 
   // ==========================================================================
@@ -1184,8 +1184,10 @@ module cwk_vce_formal
   logic [WAIT_W-1:0] host_since_go_q;
   logic [WAIT_W-1:0] host_latency;
   logic [WAIT_W-1:0] upd_read_wait_q;
+  logic              host_coef_read;
 
   assign host_go = u_dut.u_coef_store.u_host.read_go || u_dut.u_coef_store.u_host.write_go;
+  assign host_coef_read = u_dut.u_coef_store.u_host.read_go && !host_ram_q;
   assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1199,8 +1201,8 @@ module cwk_vce_formal
     end else begin
       commit_wait_q <= (commit_req && !commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
-      upd_read_wait_q <= (upd_read_req && !upd_coef_read && (upd_read_wait_q != '1)) ?
-          upd_read_wait_q + WAIT_W'(1) : '0;
+      upd_read_wait_q <= (upd_read_req && !upd_coef_read && !host_coef_read
+                          && (upd_read_wait_q != '1)) ? upd_read_wait_q + WAIT_W'(1) : '0;
       if (host_req || host_done) host_busy_q <= host_req;
       if (host_req || host_done || host_go) host_gone_q <= host_go;
       if (host_go) begin
@@ -1226,6 +1228,7 @@ module cwk_vce_formal
       assert (!host_done || (host_gone_q && (host_since_go_q == host_latency)));
       assert (!host_gone_q || (host_since_go_q <= host_latency));
       assert (upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
+      assert (!upd_read_req || canc_rd_en || host_coef_read || upd_coef_read);
 `endif
     end
   end

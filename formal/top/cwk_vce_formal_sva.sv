@@ -89,9 +89,9 @@ module cwk_vce_formal_sva
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
-  // A pass read waits for at most W canceller reads, a host read in the free
-  // cycle after them and W more canceller reads.
-  localparam int PASS_READ_WAIT = 2 * COEF_WORDS + 1;
+  // Host reads rank ahead of the pass, so a pass read waits for at most W
+  // canceller reads after its request or after the last host read slot.
+  localparam int PASS_READ_WAIT = COEF_WORDS;
   // The zero fill goes ahead of a host write for up to W writes a tone.
   localparam int HOST_FILL_MAX = MAX_TONES * COEF_WORDS;
   localparam int HOST_FILL_W = $clog2(HOST_FILL_MAX + 2);
@@ -452,8 +452,10 @@ module cwk_vce_formal_sva
   logic [WAIT_W-1:0] host_since_go_q;
   logic [WAIT_W-1:0] host_latency;
   logic [WAIT_W-1:0] upd_read_wait_q;
+  logic              host_coef_read;
 
   assign host_go = host_read_go || host_write_go;
+  assign host_coef_read = host_read_go && !host_ram_q;
   assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -469,7 +471,7 @@ module cwk_vce_formal_sva
     end else begin
       commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
-      upd_read_wait_q <= (upd_store_coef_rd_req && !store_upd_coef_rd_gnt
+      upd_read_wait_q <= (upd_store_coef_rd_req && !store_upd_coef_rd_gnt && !host_coef_read
                           && (upd_read_wait_q != '1)) ? upd_read_wait_q + WAIT_W'(1) : '0;
       if (reg_store_host_req || store_reg_host_done) host_busy_q <= reg_store_host_req;
       if (reg_store_host_req || store_reg_host_done || host_go) host_gone_q <= host_go;
@@ -508,9 +510,15 @@ module cwk_vce_formal_sva
     (store_reg_host_done |-> host_gone_q && (host_since_go_q == host_latency))
     and (host_gone_q |-> host_since_go_q <= host_latency));
 
+  a_pass_read_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_coef_rd_req && !canc_store_rd_en && !host_coef_read |-> store_upd_coef_rd_gnt)
+  else $error("pass read refused a free coefficient read slot");
+
   a_progress_host_pass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
+    upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT))
+  else $error("pass read waited %0d cycles with no host read slot", upd_read_wait_q);
 
   a_progress_host_watchdog :
   assert property (@(posedge clk) disable iff (!rst_n)
