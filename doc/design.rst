@@ -88,9 +88,12 @@ shows it pending, or when the updater requests it and none is pending. A first
 beat of that tone is then held at the port. A first beat accepted before the
 request is covered by ``ing_store_commit_hold``, which is high while a group-0
 beat of the requested tone is at the port, in the skid entry or waiting in
-admission, and keeps the store from taking the request as pending. The beat
-is admitted, and the commit then waits for its tone to leave flight, so a
-commit can wait for the admission of such a beat as well as for its flight.
+admission, and keeps the store from taking the request as pending. At the port
+the hold is taken from the handshake itself (``s_axis_tvalid`` and the
+registered ready), so a first beat accepted in the cycle of the request holds
+it too. The beat is admitted, and the commit then waits for its tone to leave
+flight, so a commit can wait for the admission of such a beat as well as for
+its flight.
 The hold is low while admission waits for anything but the lanes, that is for
 egress credit or for ``lc_ing_sym_ready``, whose wait can depend on the
 running pass. A first beat then waits for a commit only under egress
