@@ -328,9 +328,12 @@ symbol's collapse counts are not yet final and while a commit of tone 0 is
 pending (Section 8.5). This applies behind TLAST and behind the last beat of a
 tone whose symbol the first beat cuts short (Section 6). The boundary is then
 exactly the cycle after the beat's acceptance when every beat of the earlier
-symbols has been accepted at the egress port, and later while the egress
-order buffer is full. It is never the acceptance cycle itself. The effective
-set is formed at the boundary and holds for the whole symbol.
+symbols has been accepted at the egress port. While beats of earlier symbols
+are still inside the block, the first beat also waits for G free entries of
+the block's egress order buffer (one entry for a beat that leaves bypassed),
+so the boundary can come later, and its cycle is then free. It is never the
+acceptance cycle itself. The effective set is formed at the boundary and holds
+for the whole symbol.
 
 7.2 Commands
 ------------
@@ -389,9 +392,10 @@ remaining lines (Section 8.8).
 -------------------------------
 
 JOIN takes its lines to JOINING at the boundary, and they form the join
-batch, which runs from that boundary until the batch becomes ACTIVE. A JOIN
-that is still pending is not a running batch, so a second JOIN accepted before
-the same boundary joins the same batch. The batch collects its estimates on
+batch. The batch runs while any line is JOINING, from that boundary until it
+becomes ACTIVE or its last JOINING line leaves it. A JOIN that is still
+pending is not a running batch, so a second JOIN accepted before the same
+boundary joins the same batch. The batch collects its estimates on
 the sync symbols that follow (Section 8.7). When the update pass that
 completes the batch ends, every JOINING line becomes ACTIVE and JOIN_DONE is
 raised at the boundary of the first symbol whose first beat is accepted after
@@ -408,7 +412,8 @@ the effective set and hold for the whole symbol, and the batch flag selects
 CLIP_JOIN (Section 8.2) and BATCH_SHIFT (Section 8.4) for the symbol.
 
 A JOINING line that receives LEAVE, or that the monitor finds collapsed, goes
-to IDLE and leaves the batch. A collapse of a JOINING line raises no
+to IDLE and leaves the batch. When the last one leaves, the batch ends, and a
+later JOIN starts a new batch. A collapse of a JOINING line raises no
 LEAVE_DISORDER. Its row and column are then cleared: the line enters the clear
 set, and the next update pass writes zero to every entry (i, j) whose i or j is
 in the clear set. The pass takes the clear set as it is at the end of the sync
@@ -1042,6 +1047,7 @@ word or resource is given in the table below.
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
    TONE_COUNT access phase in the cycle before a boundary         The boundary applies the old count
+   Zero fill and update pass on one tone                          The fill waits for the commit, the tone ends at 0
    First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
    First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
    Fold set not empty at a fold boundary while a pass runs        The fold starts at a later fold boundary
@@ -1076,17 +1082,19 @@ coefficient write is presented at the RAM port, and the status bit clears in
 that cycle. Until then, TONE_COUNT_CUR shows the lowest of the count it showed
 in the access phase and the counts in use from the next cycle on. No symbol
 that starts during the fill therefore uses a tone that the fill writes. The
-fill also waits for each tone while it is in flight or while the running pass
-has read and not yet committed it, so every tone of every symbol reads
-coefficient words of one epoch.
+fill also waits for each tone while it is in flight, and while a pass runs
+that has not yet committed it, so every tone of every symbol reads coefficient
+words of one epoch.
 
 The count in use that decides the fill and gives its first tone is taken in the
 cycle after the access phase. When the count TONE_COUNT_CUR showed in the
 access phase is above that count in use, it is taken one cycle later instead,
-after a boundary in the cycle after the access phase. If that boundary applies
-a count at or above the new one, no fill runs and the new count is offered from
-the second cycle after the access phase. A write of the count that
-TONE_COUNT_CUR shows in its access phase starts no fill.
+after a boundary in the cycle after the access phase. A write of the count
+that TONE_COUNT_CUR shows in its access phase starts no fill and is offered
+from the cycle after its access phase. For any other count, if that boundary
+applies a count at or above the new one, no fill runs, TONE_COUNT_CUR shows
+the count in use before that boundary in the cycle after the access phase,
+and the new count from the second cycle after it.
 
 Software loads the added tones' taps before it raises the count.
 
