@@ -708,6 +708,7 @@ task automatic test_host_read_loop_pass();
   int unsigned                  tones;
   int unsigned                  spare;
   int unsigned                  word_index;
+  int unsigned                  symbols;
   int unsigned                  reads;
   int                           epoch_before;
   longint unsigned              start;
@@ -772,10 +773,11 @@ task automatic test_host_read_loop_pass();
   // the loop starts once the sync symbol has left
   while (tb.u_scoreboard.beats_out < start + tones * NUM_BEATS) @(posedge tb.clk);
   sync_out   = tb.cycle;
+  symbols    = HOST_LOOP_SYMBOLS + 1;
   reads      = 0;
   word_index = 0;
   reg_write(REG_HOST_ADDR, host_address(MODEL_RAM_COEF, spare * COEF_STRIDE));
-  while (tb.u_scoreboard.beats_out < start + (HOST_LOOP_SYMBOLS + 1) * tones * NUM_BEATS) begin
+  while (tb.u_scoreboard.beats_out < start + symbols * tones * NUM_BEATS) begin
     reg_write(REG_HOST_CMD, 32'd0);
     if (last_slverr) fail("host read refused");
     word_index = (word_index + 1) % COEF_WORDS;
