@@ -21,6 +21,12 @@ acceptance test. Cases L1 to L7 come from the review of the leave fold
 found to rise 15.35 dB after a disorderly leave. Cases J2, T1 and T2 come
 from the code review of the landed design, case T3 from the top-level test
 sync_overrun in the 8-line build, and case T4 from the host progress proof.
+Cases D1 to D7 were found by tests at the block's ports, judged against the
+requirements and the specification. Cases V1 to V9 come from the review of
+the rules that D1 to D6 changed (the port hold of first beats, the tone count,
+the fold start and the batch completion), by a reviewer who had only the
+requirements and the plan. Those marked none were found after the layout of
+the mended design and are in the known-issues list.
 
 .. table:: Review findings
 
@@ -110,6 +116,55 @@ sync_overrun in the 8-line build, and case T4 from the host progress proof.
                      read of its tone that the canceller's reads delay, a hold     and the fixed latency of every host access, and the proof     in every top-level test
                      the specification did not name, so the progress proof and     and the assertion allow no other wait
                      assertion had to allow slack cycles
+   D1     Serious    A TONE_COUNT lowered and then raised before a boundary        A fill starts only above the count in use, the count the      Top-level tests tone_count_lower_raise,
+                     zero-fills tones the symbol in use still reads, and a fill    last boundary applied, and TONE_COUNT_CUR holds the lower     tone_count_fill_stream and tone_count_refill; coefficient
+                     can meet a tone entering flight part-way through its words    count while a fill over a higher offered count runs           store unit test; assertions a_fill_tone_idle and
+                                                                                                                                                 a_fill_tone_unused
+   D2     Serious    A fold boundary right behind a sync symbol (indices need not  A fold is taken exactly when a sync symbol accepted in the    Top-level tests fold_after_sync, fold_after_seed_row and
+                     be consecutive) starts the fold before the sync symbol's      boundary's first-beat cycle would not overrun, decided after  fold_pass_end_sweep; line controller unit test; assertion
+                     verdict, and the sync symbol's pass is lost                   the verdict window                                            a_fold_start_idle
+   D3     Serious    A tone's first beat accepted while a commit of its tone is    The beat is held at the port while the commit is pending,     Top-level test latency_commit_meet; ingress checker
+                     pending waits inside the block for the commit, 118 cycles     and a commit requested for an accepted first beat waits for   assertions; formal progress tasks
+                     from acceptance to egress                                     that tone instead
+   D4     Serious    A first beat that cuts short a symbol without TLAST is        After a tone's last beat inside a symbol the port looks at    Top-level test latency_cut_symbol
+                     accepted and then waits for the cut symbol's collapse         the next beat before accepting it, and a cutting beat waits
+                     counts, 108 cycles                                            at the port as behind TLAST. A cut inside a tone is still
+                                                                                   accepted first (known issue latency-cut-inside-tone)
+   D5     Serious    A lowered TONE_COUNT reaches the boundary two cycles after    Every boundary applies the count that TONE_COUNT_CUR showed   Top-level test tone_count_lower_cycle
+                     TONE_COUNT_CUR shows it, so a symbol right behind the write   in the cycle before it
+                     is taken with the old count and found malformed
+   D6     Serious    A pass that only clears completes a join batch whose joiner,  A line still JOINING at the end of the sync symbol counts     Top-level test join_clear_incomplete; updater unit test
+                     left out of the line-valid mask, has an incomplete record     only with a full record                                       batch variant 4; model self-test
+   D7     Minor      Four checker assertions stop the block on legal input: a      Each assertion counts only the waits the specification        Top-level tests stream_pause_in_tone, host_high_words,
+                     pause inside a tone, a host write to words at or above W, a   allows, and Sections 5.1, 5.3, 9.3 and 9.6 name them          host_read_write_pass and host_write_long_fill; formal task
+                     pass read behind a host read, a host write behind a long                                                                    host_bmc
+                     zero fill
+   V1     Serious    A joiner whose line-valid bit is clear on the first sync      None in this change. Known issue join-late-joiner             None
+                     symbols of its batch starts its column from a record that
+                     other rows already hold, so its entries begin from stale RAM
+                     and miss a Walsh index
+   V2     Serious    A joiner outside the line-valid mask for the whole batch is   None in this change. Known issue join-bound-stale-row         None
+                     made ACTIVE at the 48th pass with its row and column as they
+                     were in RAM
+   V3     Serious    A beat that cuts a symbol short inside a tone is accepted     None in this change. Known issue latency-cut-inside-tone      None
+                     before the port can see it, and its tone can wait for a
+                     commit of tone 0 inside the block
+   V4     Minor      A commit request in the cycle a first beat of its tone is     Does not hold: the commit hold is driven by the handshake     Formal progress tasks; top-level test latency_commit_meet
+                     accepted could make the beat wait inside for the commit       itself in that cycle. The design description says so
+   V5     Serious    With the host ahead of the update pass on the coefficient     None in the RTL (known issue host-read-starves-pass).         Top-level tests host_read_loop_pass and host_read_loop_full
+                     read port, a loop of host reads takes every free slot and     Section 5.3 states the starvation, and the pass-read          (9.97 symbols); formal task host_bmc
+                     holds a pass past 8 symbols                                   assertions check exactly what the priorities allow
+   V6     Serious    A TONE_COUNT lowered and raised while a join batch runs       None in this change. Known issue tone-count-during-batch      None
+                     zero-fills the upper tones' partial sums, which then
+                     complete from part of the Walsh period
+   V7     Minor      A batch whose sync symbols start no pass, because the         None in this change. Known issue join-bound-no-pass           None
+                     joining set changes on every one, never reaches its 48-pass
+                     bound
+   V8     Minor      At a sync period of 16 symbols a fold pass, 11.8 symbols      None in this change. Known issue fold-overruns-sync           None
+                     long at full load, makes the next sync symbol overrun
+   V9     Minor      Whether a tone added by a raised count ends at zero or with   Does not hold: the fill waits for every tone the running      None (read from the RTL)
+                     a pass's update depends on slot timing                        pass has not yet committed, so an added tone ends at zero.
+                                                                                   Section 11 states it
    =====  =========  ============================================================  ============================================================  ============================================================
 
 2 Rules from the Second Review
