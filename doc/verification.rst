@@ -338,15 +338,13 @@ instance, so it has no coverage points and needs no exclusion.
 5.3 Results
 -----------
 
-``make coverage`` merged 96 Verilator runs of the test list with
-``verilator_coverage``, the known failures of join_strong and join_impulse
-included, and counted source lines and branches of the canceller's RTL.
-Lines are 99.1 % (1,032 of 1,041) and branches 99.7 % (885 of 888) against
-the limit of 90 %, and all 86 cover points were hit. The run that measured
-them left out the 8-line sync_overrun run, which had not yet been listed as a
-known failure. The precoder's runs have joined the target since, and their
-figures, measured on their own, are given in the candlewick-PCD Verification
-Plan, Section 4.4.
+``make coverage`` merged the 203 Verilator runs of both blocks' test lists
+in the 8-core whole run of the final tree (Section 9.3), the listed known
+failures included, and counted source lines and branches under rtl/. The
+canceller's RTL has 99.2 % of its lines (1,094 of 1,103) and 99.7 % of its
+branches (900 of 903) covered against the limit of 90 %, and all 86 of its
+cover points were hit. The precoder's figures are given in the candlewick-PCD
+Verification Plan, Section 4.4.
 
 6 Formal Proofs
 ===============
