@@ -746,78 +746,21 @@ and 722 s of CPU time for the three builds and the 44 runs, at a load near
 9.3 Whole Runs
 --------------
 
-Two whole runs of ``.ci/run`` were timed on an earlier tree, each in a fresh
-clone with an empty HOME, and each with the other run or other work beside
-it. Neither met its aim. The final tree was then timed the same way with
-nothing else running, on 8 cores and on two of them.
+The final tree was timed with nothing else running, each run in a fresh clone
+with an empty HOME and an empty compiler cache. Both runs meet their aims.
 
 .. table:: Whole per-landing run times
 
-   ====================  ====================  ==========  =====================================
-   Cores                 Tree                  Time        Beside it
-   ====================  ====================  ==========  =====================================
-   6 of 8 (taskset 0-5)  test tasks in line,   2,499 s     the 2-core run below on the other
-                         final but for two                 two cores for its first 20 minutes
-                         known-issues lines
-   2 of 8 (taskset 6,7)  test tasks in line,   5,466 s     other work on the remaining cores
-                         the precoder's
-                         mutant rows failing
-                         at once
-   8                     final but for one     1,569 s     nothing
-                         line of the formal
-                         harness and two of
-                         the coverage
-                         exclusions
-   2 (taskset 0,1)       final                 over        nothing
-                                               4,700 s,
-                                               not ended
-   ====================  ====================  ==========  =====================================
+   ==================  ========  ========  ========
+   Cores               Wall      CPU       Aim
+   ==================  ========  ========  ========
+   8                   847 s     6,582 s   1,800 s
+   2 (taskset 0,1)     3,269 s   6,489 s   4,500 s
+   ==================  ========  ========  ========
 
-In the 8-core run of the final tree ``make test`` ended with 207 passed and
-2 failed, both the listed join_strong misses, and ``make mutants`` with 60
-passed and 0 failed. Two parts failed on faults of the tree that were then
-mended without touching the design: the two epoch tasks of the block-level
-proofs named a fold register that had been renamed and ended at elaboration,
-and two coverage exclusions of the line controller pointed at lines that had
-moved, so the coverage report stopped after measuring. The canceller's
-testbench builds ended about 12 minutes into that run, and the last part
-was the mutant rows at 1,569 s.
-
-The 2-core run of the final tree (taskset -c 0,1, so make took two job
-slots) missed its aim. After 4,511 s every top-level and unit test, formal
-task and equivalence proof had ended, all as in the 8-core run, and 16 of the
-60 mutant rows had been killed. At 4,712 s it was still running the error
-former's rows, whose 16-line unit test took 446 s unmutated in the same run,
-and it was ended there, unfinished, so its whole time is not known. The
-testbench builds ended at about 600 s, the mutant rows' unmutated reference
-runs at about 1,200 s, and the canceller's top-level tests ran from about 3,300 s to
-4,500 s. From the 8-core run, where the 60 rows took about 7 minutes on eight
-cores, the rest would take roughly 25 more minutes on two, which puts the
-whole run near 100 minutes, inside the 120-minute landing limit but with
-little margin. This projection is reasoning from the two runs, not a
-measurement.
-
-No whole run has been timed since the mutant rows moved to their small builds
-(Section 7.3), the error former's and the updater's testbenches went to -O0
-(Section 9.2) and the proofs were put ahead of the mutant rows. The part times
-give a projection. The canceller's 28 moved rows and their seven unmutated
-runs took 913 s of CPU time together, measured one at a time. On their former
-commands they would take about 2,470 s, counting each row of the error former,
-updater and coefficient store at the share of its command's unmutated run that
-those rows took on the small builds at the old optimization level (0.81, 0.85
-and 0.43), and every other row at its new time. With the 300 s saved in the
-two unit tests, a whole run spends about 1,850 s less CPU time, about 15
-minutes on two cores. The top-level runs being added to the test list, about
-30 lines of at most about a minute each, with stream_pause_in_tone at about
-two minutes in each of its two builds, take up to about 1,900 s of CPU time,
-about 16 minutes on two cores. Their times were not measured here. A 2-core
-run is so projected at about 100 minutes, inside the 120-minute landing limit
-but still over the aim of 75 minutes.
-
-In the 6-core run every part passed except ``make test``, which failed only on
-the 8-line sync_overrun run, listed as a known failure after that run began.
-The testbench builds took the first 17 to 20 minutes, and the default build's
-long tests and the precoder's whole-block contract check (about 8 minutes)
-took the rest. In the 2-core run the precoder's 30 mutant rows read their test
-logs from a wrong folder and ended at once without a verdict, so it ran less
-than a 2-core run of a tree with working rows.
+In both runs ``make test`` ended with 239 passed and 5 failed, the five being
+listed known failures (robust, track_perturbed in the default and minimal
+builds, join_strong seeds 1 and 2). Every formal task passed, ``make
+mutants`` gave 60 passed and 0 failed, and coverage, lint and elaboration
+passed. The 2-core run kept both cores busy for 99 % of its time, so its
+length follows the CPU time of the parts and not the longest single part.
