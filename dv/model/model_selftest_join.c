@@ -267,6 +267,19 @@ static void test_join_estimate(void) {
   CHECK_EQ("estimate model errors", cwk_model_error_count(), 0);
 }
 
+/* Three seeding sync symbols, then four passes that record indices 0 to 3 */
+static void record_four_indices(const char *seeding, const char *pass) {
+  int n;
+
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ(seeding, join_symbol(4096 + 256 * n, 1), 0);
+  }
+  for (n = 0; n < 4; n++) {
+    CHECK_EQ(pass, join_symbol(16 * n, 1), 1);
+    finish_pass();
+  }
+}
+
 /* ============================================================================
  * A joining line leaves, an effective row leaves the sets
  * ============================================================================ */
@@ -284,13 +297,7 @@ static void test_join_leave(void) {
   pattern[3][1] = 30;
   CHECK_EQ("leave rejoin", command(OP_REJOIN, 0x3), 0);
   CHECK_EQ("leave join", command(OP_JOIN, 0xC), 0);
-  for (n = 0; n < 3; n++) {
-    CHECK_EQ("leave seeding", join_symbol(4096 + 256 * n, 1), 0);
-  }
-  for (n = 0; n < 4; n++) {
-    CHECK_EQ("leave pass", join_symbol(16 * n, 1), 1);
-    finish_pass();
-  }
+  record_four_indices("leave seeding", "leave pass");
   CHECK_EQ("row 0 record", cwk_model_join_record(0), 0xF);
   partial = entry(0, 2, 0, 0, 0);
   CHECK_RANGE("row 0 partial sum", partial, 30, 50);
@@ -359,13 +366,7 @@ static void test_join_outside_mask(void) {
   pattern[3][1] = 30;
   CHECK_EQ("outside rejoin", command(OP_REJOIN, 0x3), 0);
   CHECK_EQ("outside join", command(OP_JOIN, 0xC), 0);
-  for (n = 0; n < 3; n++) {
-    CHECK_EQ("outside seeding", join_symbol(4096 + 256 * n, 1), 0);
-  }
-  for (n = 0; n < 4; n++) {
-    CHECK_EQ("outside pass", join_symbol(16 * n, 1), 1);
-    finish_pass();
-  }
+  record_four_indices("outside seeding", "outside pass");
   CHECK_EQ("outside record", cwk_model_join_record(2), 0xF);
   partial = entry(2, 0, 1, 0, 0);
   passes = cwk_model_batch_passes();
