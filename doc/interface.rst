@@ -255,26 +255,22 @@ order given below.
    ===============  ===================================================
    Port             Order
    ===============  ===================================================
-   Coefficient rd   canceller, host, update pass
-   Tap rd           ingress, host, update pass
+   Coefficient rd   canceller, update pass, host
+   Tap rd           ingress, update pass, host
    Coefficient wr   commit burst, zero fill, host
    Tap wr           error buffer, commit, host
    ===============  ===================================================
 
 After every tone the canceller leaves one cycle free on the coefficient read
-port, so the host and the update pass are served even when the source never
-pauses. The canceller therefore takes at most W consecutive cycles of the
-coefficient read port. A pass read request is granted in every cycle in which
-neither the canceller nor a host read takes the port, so it waits at most W
-cycles after the request or after the last host read that took a slot ahead
-of it. Each host read that takes the free cycle after a tone makes a waiting
-pass read wait for the next tone as well. Because the host ranks ahead of the
-pass, a software loop of host reads during a pass can take the free cycle
-after every tone, and the pass then reads only in the other free cycles. When
-the source never pauses, those lie at symbol boundaries alone. Such a loop can
-therefore hold a pass past the bound of 8 symbols for a sync symbol's updates.
-A host access takes its slot in the first cycle in which no client ahead of it
-takes the port and none of the holds of Section 9.6 applies.
+port, so the update pass is served even when the source never pauses. The
+canceller therefore takes at most W consecutive cycles of the coefficient read
+port. A pass read request is granted in every cycle in which the canceller
+does not take the port, so it waits at most W cycles, and host reads never
+delay a pass. A host read takes a read slot only in a cycle in which neither
+the canceller (or the ingress) nor the pass reads, so while a pass runs at full
+load a host read can wait until the pass ends. A host access takes its slot
+in the first cycle in which no client ahead of it takes the port and none of
+the holds of Section 9.6 applies.
 
 6 Framing Errors and Bypass
 ===========================
@@ -696,9 +692,12 @@ Walsh period in the entry's own coefficient RAM slot. The canceller does not
 apply these slots, because a joining line is not effective.
 
 Every row i keeps a 16-bit record of the Walsh indices it has contributed.
-All records are cleared when a batch starts. On a sync symbol with index k,
-row i contributes when it is accepted, i is effective or joining, and bit k of
-its record is clear. For tone t with group scale s, each entry (i, j) with
+All records are cleared when a batch starts, and a boundary that applies a
+tone count other than the count in use (Section 11) restarts the running
+batch's estimates as a batch start does. A sync symbol adds to the records
+only when its line-valid mask holds every line that is JOINING at its end. On
+such a sync symbol with index k, row i contributes when it is accepted, i is
+effective or joining, and bit k of its record is clear. For tone t with group scale s, each entry (i, j) with
 i != j and i or j in the joining set J of the sync symbol is then updated as
 
 .. code-block:: text
@@ -721,24 +720,27 @@ sync symbol's effective and joining sets and every line that is JOINING at
 the end of the sync symbol has a complete record, or when it is the 48th pass
 of the batch that can update the records (three Walsh periods). These are the
 passes of well-formed sync symbols that end with some line JOINING, including
-a pass that only clears, counted from the batch start. The second case bounds
+a pass that only clears and a pass whose mask leaves out a JOINING line,
+counted from the batch start or the last restart. The second case bounds
 a batch whose row the impulse gate keeps refusing on some Walsh indices, for
 example when the joiners' pilots make an in-service line's error energy
 alternate by more than the margin. The end of the sync symbol is the one that
 fixes the clear set (Section 7.4), so a line that has left the batch by then
 is not counted. A JOINING line that is not set in the sync symbol's line-valid
-mask is not in its joining set and contributes nothing, so it keeps the batch
-running until a later sync symbol completes its record or the batch reaches
-its 48th pass. In a completing pass, the joining entries of every row whose
-record is not complete are written as zero when the row is in the sync
-symbol's effective or joining set or its record is not empty, so no row keeps
-partial sums in its joining entries. Entries between two effective lines
+mask is not in its joining set, and the symbol adds to no record, so the line
+keeps the batch running until later sync symbols complete the records or the
+batch reaches its 48th pass. In a completing pass, every entry (i, j) with
+i != j, i or j JOINING at the end of the sync symbol, and a row i whose record
+is not complete is written as zero. A line that becomes ACTIVE therefore holds
+in its row and column only estimates formed from one whole Walsh period of
+this batch, or zero. Entries between two effective lines
 take the tracking step of Section 8.4 with BATCH_SHIFT while a batch runs.
 
 The records and the completion follow the order of sync symbols and batch
 starts. A pass updates the records, and can complete a batch, only when some
-line was still JOINING at the end of its sync symbol. A batch that starts
-while a pass runs finds every record empty, and that pass completes no batch.
+line was still JOINING at the end of its sync symbol. A batch that starts,
+or restarts at a tone count change, while a pass runs finds every record
+empty, and that pass completes no batch.
 A malformed symbol's pass changes no record.
 
 An entry whose i or j is in the pass's clear set is written as zero, which
@@ -1095,6 +1097,10 @@ from the cycle after its access phase. For any other count, if that boundary
 applies a count at or above the new one, no fill runs, TONE_COUNT_CUR shows
 the count in use before that boundary in the cycle after the access phase,
 and the new count from the second cycle after it.
+
+A boundary that applies a count other than the count in use while a join
+batch runs restarts the batch's estimates (Section 8.7), so every tone in use
+at its end takes one whole Walsh period.
 
 Software loads the added tones' taps before it raises the count.
 
