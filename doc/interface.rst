@@ -298,7 +298,9 @@ tone in progress leave bypassed. When the cutting beat follows the last beat of
 a tone, the ingress holds it at the port with s_axis_tready low, ends the cut
 symbol and accepts the beat as it would a first beat behind TLAST (Section
 7.1). A beat that cuts a symbol short inside a tone can be accepted at once and
-then waits in the ingress for the end of the cut symbol. A symbol whose first
+then waits in the ingress for the end of the cut symbol. The ingress can end
+the cut symbol while the cutting beat waits at the port, so beats of the cut
+symbol can leave before that beat is accepted. A symbol whose first
 beat is not tone 0, group 0 is malformed from its first beat. So a missing
 beat, an extra beat, an early or missing TLAST, a wrong tone or group, a
 changed mask or index, or a false sync flag never misaligns later symbols.
@@ -649,7 +651,7 @@ the canceller issues its last coefficient read or abandons it. A commit of tone
 t writes all of its coefficient words on consecutive cycles and starts only in
 a cycle in which t is not in flight. While a commit of t is pending, the first
 beat of tone t is held at the port with s_axis_tready low, so it is accepted
-at the earliest in the second cycle after the commit's last write. A commit of
+at the earliest in the cycle after the commit's last write. A commit of
 t requested while a first beat of t has been accepted and has not yet passed
 the checks becomes pending only after the beat has passed them, and it then
 waits until t leaves flight. The exceptions are a first beat that waits for
