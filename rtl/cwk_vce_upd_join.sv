@@ -51,19 +51,25 @@ module cwk_vce_upd_join
   record_t                   walsh_bit;
   line_set_t                 member;
   line_set_t                 batch_rows;
+  logic                      all_present;
   line_set_t                 contrib;
   line_set_t                 full_after;
   line_set_t                 empty_now;
 
-  assign walsh_bit  = record_t'(1) << ctl_join_walsh;
-  assign member     = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
+  assign walsh_bit   = record_t'(1) << ctl_join_walsh;
+  assign member      = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
 
   // A JOINING line left out of the sync symbol's sets still needs its record
-  assign batch_rows = member | (ctl_join_batch & LINE_MASK);
+  assign batch_rows  = member | (ctl_join_batch & LINE_MASK);
+
+  // A symbol whose line-valid mask leaves out a JOINING line adds to no
+  // record, so that no row sums a Walsh index without that line's column.
+  assign all_present = (ctl_join_batch & ~ctl_join_joining & LINE_MASK) == '0;
 
   always_comb begin
     for (int row = 0; row < MAX_LINES; row++) begin
-      contrib[row]      = ctl_join_accepted[row] && member[row] && !record_q[row][ctl_join_walsh];
+      contrib[row]      = all_present && ctl_join_accepted[row] && member[row] &&
+                          !record_q[row][ctl_join_walsh];
       record_after[row] = record_q[row] | (contrib[row] ? walsh_bit : '0);
       full_after[row]   = &record_after[row];
       empty_now[row]    = record_q[row] == '0;
@@ -112,8 +118,9 @@ module cwk_vce_upd_join
   // ==========================================================================
   // Row flags are registered in the setup cycle, the batch completion and the
   // rows to zero one cycle later, well before the first word arrives. A
-  // completing pass zeroes every row left with a partial record, including a
-  // member row that the gate kept refusing until the pass limit.
+  // completing pass zeroes the joining entries of every row whose record is
+  // not complete, whether or not the row took part in the batch, because its
+  // slots may hold a partial sum or a word from before the batch.
   line_set_t contrib_q;
   line_set_t final_q;
   line_set_t empty_q;
@@ -138,7 +145,7 @@ module cwk_vce_upd_join
       final_q       <= contrib & full_after;
       empty_q       <= empty_now;
       member_done_q <= ~batch_rows | full_after;
-      partial_q     <= ~full_after & (member | ~empty_now) & LINE_MASK;
+      partial_q     <= ~full_after & LINE_MASK;
       limit_q       <= counted && last_pass;
     end
   end

@@ -22,6 +22,7 @@ module cwk_vce_upd_lms
     input logic         [          3:0]              ctl_lms_leak_shift,
     input line_set_t                                 ctl_lms_clear,
     input line_set_t                                 ctl_lms_joining,
+    input line_set_t                                 ctl_lms_batch,
     input line_set_t                                 ctl_lms_join_contrib,
     input line_set_t                                 ctl_lms_join_final,
     input line_set_t                                 ctl_lms_join_empty,
@@ -202,6 +203,7 @@ module cwk_vce_upd_lms
     sample_t              error_sel;
     logic                 pair_built;
     logic                 join_hit;
+    logic                 batch_hit;
     upd_op_e              op;
 
     assign pair      = PAIR_W'(pair_index(32'(beat_s0), lane, 32'(cycle_s0)));
@@ -218,13 +220,15 @@ module cwk_vce_upd_lms
       end
     end
 
-    // A clear wins over every other change. An entry of a joining line is
-    // zeroed when the batch completes with its row partly summed, even if the
-    // row contributes in that pass, and otherwise takes the estimator's step
-    // when its row contributes. Slots of lines outside the
-    // build leave as read.
+    // A clear wins over every other change. An entry of a line still JOINING
+    // at the end of the sync symbol is zeroed when the batch completes with
+    // its row's record short, even if the row contributes in that pass. An
+    // entry of the symbol's joining set otherwise takes the estimator's step
+    // when its row contributes. Slots of lines outside the build leave as
+    // read.
     assign pair_built = BUILT_LINES[out_line] && BUILT_LINES[in_line];
     assign join_hit   = ctl_lms_joining[out_line] || ctl_lms_joining[in_line];
+    assign batch_hit  = ctl_lms_batch[out_line] || ctl_lms_batch[in_line];
 
     always_comb begin
       op = UPD_KEEP;
@@ -234,7 +238,7 @@ module cwk_vce_upd_lms
         op = UPD_ZERO;
       end else if (ctl_lms_row_en[out_line] && ctl_lms_col_en[in_line]) begin
         op = UPD_TRACK;
-      end else if (join_hit && ctl_lms_join_zero[out_line]) begin
+      end else if (batch_hit && ctl_lms_join_zero[out_line]) begin
         op = UPD_ZERO;
       end else if (join_hit && ctl_lms_join_contrib[out_line]) begin
         op = ctl_lms_join_final[out_line] ? UPD_FINAL : UPD_ACCUM;

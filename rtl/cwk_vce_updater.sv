@@ -280,7 +280,7 @@ module cwk_vce_updater
     assign join_ctl_batch_done = 1'b0;
 
     logic unused_join;
-    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, batch_lines_q, join_base_q};
+    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, join_base_q};
   end
 
   // A clearing pass reports its lines, and a completing pass its batch, with
@@ -339,6 +339,7 @@ module cwk_vce_updater
     .ctl_lms_leak_shift     (leak_shift_q),
     .ctl_lms_clear          (clear_q),
     .ctl_lms_joining        (joining_q),
+    .ctl_lms_batch          (batch_lines_q),
     .ctl_lms_join_contrib   (join_lms_contrib),
     .ctl_lms_join_final     (join_lms_final),
     .ctl_lms_join_empty     (join_lms_empty),

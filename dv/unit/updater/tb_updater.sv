@@ -446,20 +446,24 @@ module tb_updater;
   longint           stat_limit = 0;
 
   // A pass of a well-formed sync symbol that ends with a line joining can
-  // update the records. It completes the batch when every effective or
-  // joining row and every line still JOINING has a full record, and the 48th
-  // such pass from the batch start completes it whatever the records hold.
+  // update the records. Its rows contribute only when the line-valid mask
+  // held every line still JOINING. It completes the batch when every
+  // effective or joining row and every line still JOINING has a full record,
+  // and the 48th such pass from the batch start completes it whatever the
+  // records hold.
   function automatic void join_flags();
     line_set_t        member;
     line_set_t        batch_lines;
+    bit               all_present;
     bit               all_done;
     bit               counted;
     logic      [15:0] after       [MAX_LINES];
     member      = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
     batch_lines = ref_verdict.batch_lines & LINE_MASK;
+    all_present = (batch_lines & ~ref_verdict.joining) == '0;
     all_done    = 1'b1;
     for (int row = 0; row < MAX_LINES; row++) begin
-      ref_contrib[row] = JOIN_EN && ref_verdict.accepted[row] && member[row] &&
+      ref_contrib[row] = JOIN_EN && all_present && ref_verdict.accepted[row] && member[row] &&
           !rec_model[row][ref_verdict.walsh];
       after[row] = rec_model[row] | (ref_contrib[row] ? (16'd1 << ref_verdict.walsh) : 16'd0);
       ref_final[row] = ref_contrib[row] && after[row] == 16'hFFFF;
@@ -474,10 +478,9 @@ module tb_updater;
     end
     ref_limit    = counted && ref_batch_passes == 48;
     ref_complete = counted && (all_done || ref_limit);
-    // rows left with a partial record, members or not, lose their sums
+    // every row with a short record loses its entries of the JOINING lines
     for (int row = 0; row < MAX_LINES; row++) begin
-      ref_zero[row] = ref_complete && row < NUM_LINES && after[row] != 16'hFFFF &&
-          (member[row] || rec_model[row] != 16'd0);
+      ref_zero[row] = ref_complete && row < NUM_LINES && after[row] != 16'hFFFF;
     end
     if (ref_complete) begin
       stat_complete++;
@@ -572,8 +575,8 @@ module tb_updater;
             16'(update_part(coef_re, longint'($signed(error[15:0])), in_line, out_line, scale));
         new_word[32*lane+16+:16] =
             16'(update_part(coef_im, longint'($signed(error[31:16])), in_line, out_line, scale));
-      end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
-                   ref_zero[out_line]) begin
+      end else if (JOIN_EN && (ref_verdict.batch_lines[out_line] ||
+                               ref_verdict.batch_lines[in_line]) && ref_zero[out_line]) begin
         stat_zeroed++;
         new_word[32*lane+:32] = '0;
       end else if (JOIN_EN && (ref_verdict.joining[out_line] || ref_verdict.joining[in_line]) &&
@@ -1586,6 +1589,132 @@ module tb_updater;
     end
   endtask
 
+  // A join batch in which the line-valid mask leaves out a JOINING line on
+  // some sync symbols. Such a symbol adds to no record. Variant 0 has two
+  // joiners summed over four Walsh indices, then the first leaves and the
+  // mask leaves out the second until the 48th pass completes the batch, with
+  // every entry of the second zeroed. Variant 1 leaves out the second joiner
+  // on the first five sync symbols only, so the batch completes on its
+  // records and the joiners' slots start from zero, not from the old words.
+  // Variant 2 leaves out the only joiner on every sync symbol, so the 48th
+  // pass zeroes all its old words.
+  function automatic int line_entries(input int tone_count, input int line);
+    int count;
+    count = 0;
+    for (int tone = 0; tone < tone_count; tone++) begin
+      for (int other = 0; other < NUM_LINES; other++) begin
+        if (other == line) begin
+          continue;
+        end
+        count += (entry_of(tone, line, other) != '0) ? 1 : 0;
+        count += (entry_of(tone, other, line) != '0) ? 1 : 0;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic run_masked(input int variant);
+    int        tone_count;
+    int        first;
+    int        second;
+    int        passes;
+    int        record_passes;
+    int        held;
+    bit        completed;
+    line_set_t effective;
+    line_set_t joining;
+    line_set_t in_mask;
+    string     label;
+    tone_count      = (MAX_TONES < 8) ? MAX_TONES : 8;
+    second          = NUM_LINES - 1;
+    first           = (variant == 2) ? -1 : NUM_LINES - 2;
+    joining         = '0;
+    joining[second] = 1'b1;
+    if (first >= 0) begin
+      joining[first] = 1'b1;
+    end
+    effective = LINE_MASK & ~joining;
+
+    // old words of up to 8,000 a part in the joiners' rows and columns
+    for (int tone = 0; tone < tone_count; tone++) begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        for (int other = 0; other < NUM_LINES; other++) begin
+          if (other != line && (joining[line] || joining[other])) begin
+            set_entry(tone, line, other, {16'($urandom_range(1, 8000)),
+                                          16'(-$urandom_range(1, 8000))});
+          end
+        end
+      end
+    end
+
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b1;
+    @(posedge clk);
+    lc_upd_batch_start <= 1'b0;
+    ref_batch_passes = 0;
+    for (int row = 0; row < MAX_LINES; row++) begin
+      rec_model[row] = '0;
+    end
+
+    completed     = 1'b0;
+    passes        = 0;
+    record_passes = 0;
+    held          = 0;
+    while (!completed && passes < 60) begin
+      in_mask = effective | joining;
+      if ((variant == 0 && passes >= 4) || (variant == 1 && passes < 5) || variant == 2) begin
+        in_mask[second] = 1'b0;
+      end
+
+      set_modes(passes);
+      randomize_pass(tone_count);
+      mon_upd_verdict.effective   = effective;
+      mon_upd_verdict.joining     = joining & in_mask;
+      mon_upd_verdict.clear       = '0;
+      mon_upd_verdict.malformed   = 1'b0;
+      mon_upd_verdict.batch       = 1'b1;
+      mon_upd_verdict.walsh       = 4'(record_passes % 16);
+      mon_upd_verdict.accepted    = (effective | joining) & in_mask;
+      if (variant == 0 && passes == 4) begin
+        // the first joiner has left on LEAVE and its row is cleared
+        joining[first]                  = 1'b0;
+        mon_upd_verdict.joining[first]  = 1'b0;
+        mon_upd_verdict.accepted[first] = 1'b0;
+        mon_upd_verdict.clear[first]    = 1'b1;
+      end
+      mon_upd_verdict.batch_lines = joining;
+      refresh_errors(tone_count);
+      if (passes == 47) begin
+        held = line_entries(tone_count, second);
+      end
+
+      label = $sformatf("masked %0d pass %0d", variant, passes);
+      run_pass(tone_count, label, 1'b0, 1'b0);
+      if (in_mask[second]) begin
+        record_passes++;
+      end
+      passes++;
+      completed = ref_complete;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+
+    $display("masked %0d: %0d passes, completed %0d at the limit %0d, joiner %0d entries %0d",
+             variant, passes, completed, ref_limit, second, line_entries(tone_count, second));
+    if (!completed) begin
+      fail($sformatf("masked %0d: batch did not complete in %0d passes", variant, passes));
+    end else if (variant == 1 && (ref_limit || passes != 21)) begin
+      fail($sformatf("masked %0d: batch completed after %0d passes, expected 21", variant, passes));
+    end else if (variant != 1 && (!ref_limit || passes != 48)) begin
+      fail($sformatf("masked %0d: batch completed after %0d passes, expected 48", variant, passes));
+    end
+    if (variant != 1 && held == 0) begin
+      fail($sformatf("masked %0d: joiner held no word before the last pass", variant));
+    end
+    if (variant != 1 && line_entries(tone_count, second) != 0) begin
+      fail($sformatf("masked %0d: joiner %0d kept words in its row or column", variant, second));
+    end
+  endtask
+
   // A verdict without accepted rows, or with rows only above the build's
   // lines, starts nothing.
   task automatic check_no_start();
@@ -2016,6 +2145,9 @@ module tb_updater;
     if (JOIN_EN) begin
       for (int variant = 0; variant < 3; variant++) begin
         run_bounded(variant);
+      end
+      for (int variant = (NUM_LINES > 2) ? 0 : 1; variant < 3; variant++) begin
+        run_masked(variant);
       end
     end
     run_folds(12);
