@@ -152,13 +152,15 @@ module cwk_vce_updater_chk
   // --------------------------------------------------------------------------
   // Passes that can update the records are counted here from their verdicts,
   // apart from the estimator's own count, and the Walsh indices that each row
-  // has contributed are kept with them. The count restarts at a batch start
-  // and after a completed batch.
+  // has contributed are kept with them. A symbol whose line-valid mask leaves
+  // out a JOINING line adds no index. The count restarts at a batch start and
+  // after a completed batch.
   if (JOIN_EN) begin : g_batch_bound
     localparam int BATCH_PASSES = 48;
     localparam int BATCH_CNT_W = $clog2(BATCH_PASSES + 2);
 
     logic                              record_pass;
+    logic                              all_present;
     logic      [BATCH_CNT_W-1:0]       batch_passes_q;
     logic      [  MAX_LINES-1:0][15:0] indices_q;
     line_set_t                         rows_q;
@@ -167,6 +169,8 @@ module cwk_vce_updater_chk
     assign record_pass = verdict_start && !upd_all_pass_active && !upd_lc_busy &&
                          (mon_upd_verdict.batch_lines & LINE_MASK) != '0 &&
                          !mon_upd_verdict.malformed;
+    assign all_present = (mon_upd_verdict.batch_lines & ~mon_upd_verdict.joining & LINE_MASK) ==
+                         '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -192,7 +196,7 @@ module cwk_vce_updater_chk
       end else begin
         if (lc_upd_batch_start) begin
           indices_q <= '0;
-        end else if (record_pass) begin
+        end else if (record_pass && all_present) begin
           for (int row = 0; row < MAX_LINES; row++) begin
             if (mon_upd_verdict.accepted[row] &&
                 (mon_upd_verdict.effective[row] || mon_upd_verdict.joining[row])) begin
@@ -272,6 +276,7 @@ module cwk_vce_updater_chk
   line_set_t                   moving_cols_q;
   line_set_t                   clear_q;
   line_set_t                   joining_q;
+  line_set_t                   batch_q;
   logic      [ TONE_CNT_W-1:0] tone_count_q;
   logic      [ WORD_CNT_W-1:0] coef_reads_q;
   logic      [ WORD_CNT_W-1:0] tap_reads_q;
@@ -292,6 +297,7 @@ module cwk_vce_updater_chk
       moving_cols_q  <= '0;
       clear_q        <= '0;
       joining_q      <= '0;
+      batch_q        <= '0;
       tone_count_q   <= '0;
       coef_reads_q   <= '0;
       tap_reads_q    <= '0;
@@ -305,6 +311,7 @@ module cwk_vce_updater_chk
       moving_cols_q  <= lc_upd_fold_active & LINE_MASK;
       clear_q        <= '0;
       joining_q      <= '0;
+      batch_q        <= '0;
       tone_count_q   <= lc_upd_fold_tone_count;
       fold_pass_q    <= 1'b1;
       coef_reads_q   <= '0;
@@ -318,6 +325,7 @@ module cwk_vce_updater_chk
       moving_cols_q <= mon_upd_verdict.effective & ~mon_upd_verdict.joining & LINE_MASK;
       clear_q <= mon_upd_verdict.clear & LINE_MASK;
       joining_q <= JOIN_EN ? (mon_upd_verdict.joining & LINE_MASK) : '0;
+      batch_q <= JOIN_EN ? (mon_upd_verdict.batch_lines & LINE_MASK) : '0;
       tone_count_q <= mon_upd_verdict.tone_count;
       fold_pass_q <= 1'b0;
       coef_reads_q <= '0;
@@ -574,7 +582,7 @@ module cwk_vce_updater_chk
               moving_rows_q,
               moving_cols_q,
               clear_q,
-              joining_q
+              joining_q | batch_q
             );
             if (kind == ENTRY_FROZEN) begin
               a_frozen_entry :
@@ -598,6 +606,51 @@ module cwk_vce_updater_chk
         end
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Joining entries at batch completion
+  // --------------------------------------------------------------------------
+  // The pass that completes a batch leaves zero in every entry (i, j) with i
+  // or j JOINING at the end of its sync symbol and row i short of a full
+  // record. Commit words that break this are counted over the pass and judged
+  // at its done pulse, when the completion is known.
+  if (JOIN_EN) begin : g_join_zero
+    logic [WORD_CNT_W-1:0] short_written_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        short_written_q <= '0;
+      end else if (pass_start) begin
+        short_written_q <= '0;
+      end else if (upd_store_coef_wr_en && !fold_pass_q) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int unsigned word;
+          int unsigned beat;
+          int unsigned cycle;
+          int unsigned pair;
+          int unsigned out_line;
+          int unsigned in_line;
+          word     = int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]);
+          beat     = word / PAIRS_PER_BEAT;
+          cycle    = word % PAIRS_PER_BEAT;
+          pair     = (cycle < beat * NUM_LANES + lane) ? cycle : cycle + 1;
+          out_line = NUM_LANES * (pair / NUM_LANES) + lane;
+          in_line  = NUM_LANES * beat + (pair % NUM_LANES);
+          if (out_line < NUM_LINES && in_line < NUM_LINES && out_line != in_line &&
+              (batch_q[out_line] || batch_q[in_line]) &&
+              !(&g_batch_bound.indices_q[out_line]) &&
+              upd_store_coef_wr_data[32*lane+:32] != '0) begin
+            short_written_q <= short_written_q + WORD_CNT_W'(1);
+          end
+        end
+      end
+    end
+
+    a_join_short_zeroed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      upd_lc_batch_done |-> short_written_q == '0)
+    else $error("completed batch left short rows' joining entries in %0d words", short_written_q);
   end
 
   // A tap word keeps every exponent, and the whole tap of every line that
