@@ -411,6 +411,7 @@ module cwk_vce
     .mon_upd_valid          (mon_upd_valid),
     .mon_upd_verdict        (mon_upd_verdict),
     .lc_upd_batch_start     (lc_upd_batch_start),
+    .store_upd_fill_busy    (store_reg_fill_busy),
     .upd_lc_cleared         (upd_lc_cleared),
     .upd_lc_batch_done      (upd_lc_batch_done),
     .lc_upd_fold_start      (lc_upd_fold_start),

@@ -14,13 +14,17 @@ module cwk_vce_upd_join
   input logic ctl_join_setup,
 
   // verdict of the pass
-  input line_set_t       ctl_join_accepted,
-  input line_set_t       ctl_join_effective,
-  input line_set_t       ctl_join_joining,
-  input line_set_t       ctl_join_batch,
-  input logic      [3:0] ctl_join_walsh,
-  input logic            ctl_join_malformed,
-  input logic            ctl_join_live,
+  input line_set_t             ctl_join_accepted,
+  input line_set_t             ctl_join_effective,
+  input line_set_t             ctl_join_joining,
+  input line_set_t             ctl_join_batch,
+  input logic      [      3:0] ctl_join_walsh,
+  input logic                  ctl_join_malformed,
+  input logic                  ctl_join_live,
+  input logic [TONE_CNT_W-1:0] ctl_join_tone_count,
+
+  // zero fill of the coefficient store
+  input logic store_upd_fill_busy,
 
   // batch start from the line controller
   input logic lc_upd_batch_start,
@@ -47,11 +51,14 @@ module cwk_vce_upd_join
   // ==========================================================================
   // A record holds the Walsh indices its row has summed in this batch.
   record_t   [MAX_LINES-1:0] record_q;
+  record_t   [MAX_LINES-1:0] record_base;
   record_t   [MAX_LINES-1:0] record_after;
   record_t                   walsh_bit;
   line_set_t                 member;
   line_set_t                 batch_rows;
   logic                      all_present;
+  logic                      adding;
+  logic                      restart;
   line_set_t                 contrib;
   line_set_t                 full_after;
   line_set_t                 empty_now;
@@ -65,14 +72,45 @@ module cwk_vce_upd_join
   // A symbol whose line-valid mask leaves out a JOINING line adds to no
   // record, so that no row sums a Walsh index without that line's column.
   assign all_present = (ctl_join_batch & ~ctl_join_joining & LINE_MASK) == '0;
+  assign adding      = ctl_join_live && !ctl_join_malformed && all_present;
+
+  // Restart of the estimates
+  // A pass that adds to the records takes them as empty when the batch's last
+  // adding pass covered another tone count, or when a zero fill has run since
+  // that pass started, because the tones outside one of the two passes, or
+  // the tones filled, no longer hold the sums of the recorded indices.
+  logic [TONE_CNT_W-1:0] last_tones_q;
+  logic                  have_last_q;
+  logic                  fill_seen_q;
+
+  assign restart     = adding && have_last_q &&
+                       (ctl_join_tone_count != last_tones_q || fill_seen_q);
+  assign record_base = restart ? '0 : record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_tones_q <= '0;
+      have_last_q  <= 1'b0;
+      fill_seen_q  <= 1'b0;
+    end else if (lc_upd_batch_start) begin
+      have_last_q <= 1'b0;
+      fill_seen_q <= 1'b0;
+    end else if (ctl_join_setup && adding) begin
+      last_tones_q <= ctl_join_tone_count;
+      have_last_q  <= 1'b1;
+      fill_seen_q  <= store_upd_fill_busy;
+    end else if (store_upd_fill_busy) begin
+      fill_seen_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     for (int row = 0; row < MAX_LINES; row++) begin
       contrib[row]      = all_present && ctl_join_accepted[row] && member[row] &&
-                          !record_q[row][ctl_join_walsh];
-      record_after[row] = record_q[row] | (contrib[row] ? walsh_bit : '0);
+                          !record_base[row][ctl_join_walsh];
+      record_after[row] = record_base[row] | (contrib[row] ? walsh_bit : '0);
       full_after[row]   = &record_after[row];
-      empty_now[row]    = record_q[row] == '0;
+      empty_now[row]    = record_base[row] == '0;
     end
   end
 

@@ -18,6 +18,7 @@ module cwk_vce_updater
 
   // join batches and row clears
   input  logic      lc_upd_batch_start,
+  input  logic      store_upd_fill_busy,
   output line_set_t upd_lc_cleared,
   output logic      upd_lc_batch_done,
 
@@ -265,6 +266,8 @@ module cwk_vce_updater
       .ctl_join_walsh     (walsh_q),
       .ctl_join_malformed (malformed_q),
       .ctl_join_live      (live_q),
+      .ctl_join_tone_count(tone_count_q),
+      .store_upd_fill_busy(store_upd_fill_busy),
       .lc_upd_batch_start (lc_upd_batch_start),
       .join_lms_contrib   (join_lms_contrib),
       .join_lms_final     (join_lms_final),
@@ -280,7 +283,7 @@ module cwk_vce_updater
     assign join_ctl_batch_done = 1'b0;
 
     logic unused_join;
-    assign unused_join = ^{lc_upd_batch_start, malformed_q, live_q, join_base_q};
+    assign unused_join = ^{lc_upd_batch_start, store_upd_fill_busy, malformed_q, live_q, join_base_q};
   end
 
   // A clearing pass reports its lines, and a completing pass its batch, with

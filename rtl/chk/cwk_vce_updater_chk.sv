@@ -43,7 +43,8 @@ module cwk_vce_updater_chk
   input logic                        upd_store_pass_done,
   input line_set_t                   upd_lc_cleared,
   input logic                        upd_lc_batch_done,
-  input logic                        lc_upd_batch_start
+  input logic                        lc_upd_batch_start,
+  input logic                        store_upd_fill_busy
 );
 
   localparam line_set_t LINE_MASK = line_set_t'((1 << NUM_LINES) - 1);
@@ -153,14 +154,22 @@ module cwk_vce_updater_chk
   // Passes that can update the records are counted here from their verdicts,
   // apart from the estimator's own count, and the Walsh indices that each row
   // has contributed are kept with them. A symbol whose line-valid mask leaves
-  // out a JOINING line adds no index. The count restarts at a batch start and
-  // after a completed batch.
+  // out a JOINING line adds no index, and an adding pass of another tone count
+  // than the last one, or after a zero fill, starts the indices again. The
+  // count restarts at a batch start and after a completed batch. The verdict
+  // comes one cycle before the estimator's setup, so a fill seen in the
+  // verdict cycle counts for this pass.
   if (JOIN_EN) begin : g_batch_bound
     localparam int BATCH_PASSES = 48;
     localparam int BATCH_CNT_W = $clog2(BATCH_PASSES + 2);
 
     logic                              record_pass;
     logic                              all_present;
+    logic                              adding;
+    logic                              restart;
+    logic      [ TONE_CNT_W-1:0]       last_tones_q;
+    logic                              have_last_q;
+    logic                              fill_seen_q;
     logic      [BATCH_CNT_W-1:0]       batch_passes_q;
     logic      [  MAX_LINES-1:0][15:0] indices_q;
     line_set_t                         rows_q;
@@ -171,6 +180,27 @@ module cwk_vce_updater_chk
                          !mon_upd_verdict.malformed;
     assign all_present = (mon_upd_verdict.batch_lines & ~mon_upd_verdict.joining & LINE_MASK) ==
                          '0;
+    assign adding      = record_pass && all_present;
+    assign restart     = adding && have_last_q &&
+                         (mon_upd_verdict.tone_count != last_tones_q || fill_seen_q ||
+                          store_upd_fill_busy);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_tones_q <= '0;
+        have_last_q  <= 1'b0;
+        fill_seen_q  <= 1'b0;
+      end else if (lc_upd_batch_start) begin
+        have_last_q <= 1'b0;
+        fill_seen_q <= 1'b0;
+      end else if (adding) begin
+        last_tones_q <= mon_upd_verdict.tone_count;
+        have_last_q  <= 1'b1;
+        fill_seen_q  <= 1'b0;
+      end else if (store_upd_fill_busy) begin
+        fill_seen_q <= 1'b1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -196,8 +226,11 @@ module cwk_vce_updater_chk
       end else begin
         if (lc_upd_batch_start) begin
           indices_q <= '0;
-        end else if (record_pass && all_present) begin
+        end else if (adding) begin
           for (int row = 0; row < MAX_LINES; row++) begin
+            if (restart) begin
+              indices_q[row] <= '0;
+            end
             if (mon_upd_verdict.accepted[row] &&
                 (mon_upd_verdict.effective[row] || mon_upd_verdict.joining[row])) begin
               indices_q[row][mon_upd_verdict.walsh] <= 1'b1;
@@ -752,5 +785,6 @@ bind cwk_vce_updater cwk_vce_updater_chk u_updater_chk (
   .upd_store_pass_done    (upd_store_pass_done),
   .upd_lc_cleared         (upd_lc_cleared),
   .upd_lc_batch_done      (upd_lc_batch_done),
-  .lc_upd_batch_start     (lc_upd_batch_start)
+  .lc_upd_batch_start     (lc_upd_batch_start),
+  .store_upd_fill_busy    (store_upd_fill_busy)
 );

@@ -46,6 +46,7 @@ module tb_updater;
   logic                           mon_upd_valid = 1'b0;
   verdict_t                       mon_upd_verdict;
   logic                           lc_upd_batch_start = 1'b0;
+  logic                           store_upd_fill_busy = 1'b0;
   line_set_t                      upd_lc_cleared;
   logic                           upd_lc_batch_done;
   logic                           upd_store_coef_rd_req;
@@ -88,6 +89,7 @@ module tb_updater;
     .mon_upd_valid          (mon_upd_valid),
     .mon_upd_verdict        (mon_upd_verdict),
     .lc_upd_batch_start     (lc_upd_batch_start),
+    .store_upd_fill_busy    (store_upd_fill_busy),
     .upd_lc_cleared         (upd_lc_cleared),
     .upd_lc_batch_done      (upd_lc_batch_done),
     .lc_upd_fold_start      (lc_upd_fold_start),
@@ -433,6 +435,10 @@ module tb_updater;
   bit               ref_complete;
   bit               ref_limit;
   int               ref_batch_passes = 0;
+  int               ref_last_tones = 0;
+  bit               ref_have_last = 1'b0;
+  bit               ref_fill_seen = 1'b0;
+  longint           stat_restart = 0;
   longint           stat_accum = 0;
   longint           stat_final = 0;
   longint           stat_final_sat = 0;
@@ -450,18 +456,32 @@ module tb_updater;
   // held every line still JOINING. It completes the batch when every
   // effective or joining row and every line still JOINING has a full record,
   // and the 48th such pass from the batch start completes it whatever the
-  // records hold.
+  // records hold. An adding pass of another tone count than the batch's last
+  // one, or after a zero fill, takes every record as empty.
   function automatic void join_flags();
     line_set_t        member;
     line_set_t        batch_lines;
     bit               all_present;
     bit               all_done;
     bit               counted;
+    bit               adding;
     logic      [15:0] after       [MAX_LINES];
     member      = (ref_verdict.effective | ref_verdict.joining) & LINE_MASK;
     batch_lines = ref_verdict.batch_lines & LINE_MASK;
     all_present = (batch_lines & ~ref_verdict.joining) == '0;
     all_done    = 1'b1;
+    adding      = JOIN_EN && batch_lines != '0 && !ref_verdict.malformed && all_present;
+    if (adding) begin
+      if (ref_have_last && (int'(ref_verdict.tone_count) != ref_last_tones || ref_fill_seen)) begin
+        stat_restart++;
+        for (int row = 0; row < MAX_LINES; row++) begin
+          rec_model[row] = '0;
+        end
+      end
+      ref_last_tones = int'(ref_verdict.tone_count);
+      ref_have_last  = 1'b1;
+      ref_fill_seen  = 1'b0;
+    end
     for (int row = 0; row < MAX_LINES; row++) begin
       ref_contrib[row] = JOIN_EN && all_present && ref_verdict.accepted[row] && member[row] &&
           !rec_model[row][ref_verdict.walsh];
@@ -1051,6 +1071,7 @@ module tb_updater;
         lc_upd_batch_start <= 1'b0;
         stale            = 1'b1;
         ref_batch_passes = 0;
+        ref_have_last    = 1'b0;
         for (int row = 0; row < MAX_LINES; row++) begin
           rec_model[row] = '0;
         end
@@ -1276,6 +1297,7 @@ module tb_updater;
     @(posedge clk);
     lc_upd_batch_start <= 1'b0;
     ref_batch_passes = 0;
+    ref_have_last    = 1'b0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1491,6 +1513,7 @@ module tb_updater;
     @(posedge clk);
     lc_upd_batch_start <= 1'b0;
     ref_batch_passes = 0;
+    ref_have_last    = 1'b0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1567,6 +1590,7 @@ module tb_updater;
         @(posedge clk);
         lc_upd_batch_start <= 1'b0;
         ref_batch_passes = 0;
+        ref_have_last    = 1'b0;
         for (int row = 0; row < MAX_LINES; row++) begin
           rec_model[row] = '0;
         end
@@ -1652,6 +1676,7 @@ module tb_updater;
     @(posedge clk);
     lc_upd_batch_start <= 1'b0;
     ref_batch_passes = 0;
+    ref_have_last    = 1'b0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -1746,6 +1771,7 @@ module tb_updater;
     #0.3 rst_n = 1'b0;
     sb_armed         = 1'b0;
     ref_batch_passes = 0;
+    ref_have_last    = 1'b0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -2109,6 +2135,7 @@ module tb_updater;
     sb_offered       = 0;
     sb_tap_writes    = 0;
     ref_batch_passes = 0;
+    ref_have_last    = 1'b0;
     for (int row = 0; row < MAX_LINES; row++) begin
       rec_model[row] = '0;
     end
@@ -2133,6 +2160,15 @@ module tb_updater;
       run_pass(tone_count, $sformatf("pass %0d mode %0d", pass, pass % 4), pass % 4 == 0,
                pass % 5 == 3);
       repeat ($urandom_range(0, 3)) @(posedge clk);
+
+      // zero fill between passes
+      if ($urandom_range(0, 7) == 0) begin
+        store_upd_fill_busy <= 1'b1;
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        store_upd_fill_busy <= 1'b0;
+        ref_fill_seen = 1'b1;
+        @(posedge clk);
+      end
     end
 
     for (int kind = 0; kind < 3; kind++) begin
@@ -2172,15 +2208,15 @@ module tb_updater;
       fail("the random settings missed a class of update");
     end
     $display(
-        "join sums %0d, estimates %0d (left %0d, right %0d, ties %0d, saturated %0d), wraps %0d, zeroed %0d, cleared %0d, completions %0d (%0d at the pass limit)",
+        "join sums %0d, estimates %0d (left %0d, right %0d, ties %0d, saturated %0d), wraps %0d, zeroed %0d, cleared %0d, completions %0d (%0d at the pass limit), restarts %0d",
         stat_accum, stat_final, stat_final_left, stat_final_right, stat_final_tie, stat_final_sat,
-        stat_wrap, stat_zeroed, stat_cleared, stat_complete, stat_limit);
+        stat_wrap, stat_zeroed, stat_cleared, stat_complete, stat_limit, stat_restart);
     if (stat_cleared == 0) begin
       fail("no entry was cleared");
     end
     if (JOIN_EN && (stat_accum == 0 || stat_final == 0 || stat_final_left == 0 ||
                     stat_final_right == 0 || stat_final_sat == 0 || stat_wrap == 0 ||
-                    stat_complete == 0 || stat_limit < 3 ||
+                    stat_complete == 0 || stat_limit < 3 || stat_restart == 0 ||
                     (NUM_LINES > 2 && stat_zeroed == 0))) begin
       fail("the batches missed a class of join update");
     end
