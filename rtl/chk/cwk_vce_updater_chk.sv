@@ -256,7 +256,7 @@ module cwk_vce_updater_chk
     else $error("join batch completed with an incomplete row before its 48th pass");
   end else begin : g_no_batch_bound
     logic unused_batch;
-    assign unused_batch = ^{lc_upd_batch_start, mon_upd_verdict.batch_lines};
+    assign unused_batch = ^{lc_upd_batch_start, store_upd_fill_busy, mon_upd_verdict.batch_lines};
   end
 
   // --------------------------------------------------------------------------
