@@ -14,13 +14,17 @@ module cwk_vce_upd_join
   input logic ctl_join_setup,
 
   // verdict of the pass
-  input line_set_t       ctl_join_accepted,
-  input line_set_t       ctl_join_effective,
-  input line_set_t       ctl_join_joining,
-  input line_set_t       ctl_join_batch,
-  input logic      [3:0] ctl_join_walsh,
-  input logic            ctl_join_malformed,
-  input logic            ctl_join_live,
+  input line_set_t             ctl_join_accepted,
+  input line_set_t             ctl_join_effective,
+  input line_set_t             ctl_join_joining,
+  input line_set_t             ctl_join_batch,
+  input logic      [      3:0] ctl_join_walsh,
+  input logic                  ctl_join_malformed,
+  input logic                  ctl_join_live,
+  input logic [TONE_CNT_W-1:0] ctl_join_tone_count,
+
+  // zero fill of the coefficient store
+  input logic store_upd_fill_busy,
 
   // batch start from the line controller
   input logic lc_upd_batch_start,
@@ -47,26 +51,66 @@ module cwk_vce_upd_join
   // ==========================================================================
   // A record holds the Walsh indices its row has summed in this batch.
   record_t   [MAX_LINES-1:0] record_q;
+  record_t   [MAX_LINES-1:0] record_base;
   record_t   [MAX_LINES-1:0] record_after;
   record_t                   walsh_bit;
   line_set_t                 member;
   line_set_t                 batch_rows;
+  logic                      all_present;
+  logic                      adding;
+  logic                      restart;
   line_set_t                 contrib;
   line_set_t                 full_after;
   line_set_t                 empty_now;
 
-  assign walsh_bit  = record_t'(1) << ctl_join_walsh;
-  assign member     = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
+  assign walsh_bit   = record_t'(1) << ctl_join_walsh;
+  assign member      = (ctl_join_effective | ctl_join_joining) & LINE_MASK;
 
   // A JOINING line left out of the sync symbol's sets still needs its record
-  assign batch_rows = member | (ctl_join_batch & LINE_MASK);
+  assign batch_rows  = member | (ctl_join_batch & LINE_MASK);
+
+  // A symbol whose line-valid mask leaves out a JOINING line adds to no
+  // record, so that no row sums a Walsh index without that line's column.
+  assign all_present = (ctl_join_batch & ~ctl_join_joining & LINE_MASK) == '0;
+  assign adding      = ctl_join_live && !ctl_join_malformed && all_present;
+
+  // Restart of the estimates
+  // A pass that adds to the records takes them as empty when the batch's last
+  // adding pass covered another tone count, or when a zero fill has run since
+  // that pass started, because the tones outside one of the two passes, or
+  // the tones filled, no longer hold the sums of the recorded indices.
+  logic [TONE_CNT_W-1:0] last_tones_q;
+  logic                  have_last_q;
+  logic                  fill_seen_q;
+
+  assign restart     = adding && have_last_q &&
+                       (ctl_join_tone_count != last_tones_q || fill_seen_q);
+  assign record_base = restart ? '0 : record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_tones_q <= '0;
+      have_last_q  <= 1'b0;
+      fill_seen_q  <= 1'b0;
+    end else if (lc_upd_batch_start) begin
+      have_last_q <= 1'b0;
+      fill_seen_q <= 1'b0;
+    end else if (ctl_join_setup && adding) begin
+      last_tones_q <= ctl_join_tone_count;
+      have_last_q  <= 1'b1;
+      fill_seen_q  <= store_upd_fill_busy;
+    end else if (store_upd_fill_busy) begin
+      fill_seen_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     for (int row = 0; row < MAX_LINES; row++) begin
-      contrib[row]      = ctl_join_accepted[row] && member[row] && !record_q[row][ctl_join_walsh];
-      record_after[row] = record_q[row] | (contrib[row] ? walsh_bit : '0);
+      contrib[row]      = all_present && ctl_join_accepted[row] && member[row] &&
+                          !record_base[row][ctl_join_walsh];
+      record_after[row] = record_base[row] | (contrib[row] ? walsh_bit : '0);
       full_after[row]   = &record_after[row];
-      empty_now[row]    = record_q[row] == '0;
+      empty_now[row]    = record_base[row] == '0;
     end
   end
 
@@ -112,8 +156,9 @@ module cwk_vce_upd_join
   // ==========================================================================
   // Row flags are registered in the setup cycle, the batch completion and the
   // rows to zero one cycle later, well before the first word arrives. A
-  // completing pass zeroes every row left with a partial record, including a
-  // member row that the gate kept refusing until the pass limit.
+  // completing pass zeroes the joining entries of every row whose record is
+  // not complete, whether or not the row took part in the batch, because its
+  // slots may hold a partial sum or a word from before the batch.
   line_set_t contrib_q;
   line_set_t final_q;
   line_set_t empty_q;
@@ -138,7 +183,7 @@ module cwk_vce_upd_join
       final_q       <= contrib & full_after;
       empty_q       <= empty_now;
       member_done_q <= ~batch_rows | full_after;
-      partial_q     <= ~full_after & (member | ~empty_now) & LINE_MASK;
+      partial_q     <= ~full_after & LINE_MASK;
       limit_q       <= counted && last_pass;
     end
   end
