@@ -142,9 +142,15 @@ module cwk_vce_coef_store
   logic [     DATA_W-1:0] host_store_coef_wr_data;
   logic                   host_store_tap_wr_en;
   logic [ TAP_ADDR_W-1:0] host_store_tap_wr_addr;
+  logic                   coef_rd_taken;
+  logic                   tap_rd_taken;
   logic                   tap_wr_taken;
 
-  assign tap_wr_taken = ef_store_wr_en || upd_store_tap_wr_en;
+  // A pass read request takes the slot whether or not it is granted, so a
+  // host read never goes ahead of a waiting pass.
+  assign coef_rd_taken = canc_store_rd_en || upd_store_coef_rd_req;
+  assign tap_rd_taken  = ing_store_rd_en || upd_store_tap_rd_req;
+  assign tap_wr_taken  = ef_store_wr_en || upd_store_tap_wr_en;
 
   cwk_vce_store_host #(
     .FLIGHT_SLOTS(FLIGHT_SLOTS)
@@ -162,8 +168,8 @@ module cwk_vce_coef_store
     .ing_store_sym_tone_count  (ing_store_sym_tone_count),
     .store_ing_tone_count      (store_ing_tone_count),
     .store_reg_fill_busy       (store_reg_fill_busy),
-    .coef_rd_taken             (canc_store_rd_en),
-    .tap_rd_taken              (ing_store_rd_en),
+    .coef_rd_taken             (coef_rd_taken),
+    .tap_rd_taken              (tap_rd_taken),
     .coef_wr_taken             (upd_store_coef_wr_en),
     .tap_wr_taken              (tap_wr_taken),
     .flight_host_valid         (flight_all_valid),
@@ -198,18 +204,19 @@ module cwk_vce_coef_store
   logic                   tap_rd_en_c0;
   logic [ TAP_ADDR_W-1:0] tap_rd_addr_c0;
 
-  assign store_upd_coef_rd_gnt = upd_store_coef_rd_req && !canc_store_rd_en && !host_store_coef_rd_en;
-  assign store_upd_tap_rd_gnt = upd_store_tap_rd_req && !ing_store_rd_en && !host_store_tap_rd_en;
+  // canceller or ingress, then the pass, then the host
+  assign store_upd_coef_rd_gnt = upd_store_coef_rd_req && !canc_store_rd_en;
+  assign store_upd_tap_rd_gnt  = upd_store_tap_rd_req && !ing_store_rd_en;
 
-  assign coef_rd_en_c0 = canc_store_rd_en || host_store_coef_rd_en || store_upd_coef_rd_gnt;
+  assign coef_rd_en_c0 = canc_store_rd_en || store_upd_coef_rd_gnt || host_store_coef_rd_en;
   assign coef_rd_addr_c0 = canc_store_rd_en      ? canc_store_rd_addr :
-                           host_store_coef_rd_en ? host_store_coef_rd_addr :
-                                                   upd_store_coef_rd_addr;
+                           upd_store_coef_rd_req ? upd_store_coef_rd_addr :
+                                                   host_store_coef_rd_addr;
 
-  assign tap_rd_en_c0 = ing_store_rd_en || host_store_tap_rd_en || store_upd_tap_rd_gnt;
+  assign tap_rd_en_c0 = ing_store_rd_en || store_upd_tap_rd_gnt || host_store_tap_rd_en;
   assign tap_rd_addr_c0 = ing_store_rd_en      ? ing_store_rd_addr :
-                          host_store_tap_rd_en ? host_store_tap_rd_addr :
-                                                 upd_store_tap_rd_addr;
+                          upd_store_tap_rd_req ? upd_store_tap_rd_addr :
+                                                 host_store_tap_rd_addr;
 
   // ==========================================================================
   // Write arbitration
