@@ -82,6 +82,10 @@ module cwk_vce_coef_store_chk
   input logic [FLIGHT_SLOTS-1:0][TONE_W-1:0] flight_all_tone,
   input logic                                flight_all_commit_burst,
   input logic                                flight_all_commit_last,
+  input logic                                host_store_coef_rd_en,
+  input logic [ COEF_ADDR_W-1:0]             host_store_coef_rd_addr,
+  input logic                                host_store_tap_rd_en,
+  input logic [  TAP_ADDR_W-1:0]             host_store_tap_rd_addr,
   input logic                                host_store_coef_wr_en,
   input logic [ COEF_ADDR_W-1:0]             host_store_coef_wr_addr,
   input logic                                host_fill_wr_en
@@ -270,6 +274,30 @@ module cwk_vce_coef_store_chk
   a_upd_tap_gnt_free :
   assert property (store_upd_tap_rd_gnt |-> upd_store_tap_rd_req && !ing_store_rd_en);
 
+  // The pass is granted in every cycle the canceller or the ingress leaves,
+  // and a host read goes only where neither reads.
+  a_upd_coef_gnt_first :
+  assert property (upd_store_coef_rd_req && !canc_store_rd_en |-> store_upd_coef_rd_gnt);
+
+  a_upd_tap_gnt_first :
+  assert property (upd_store_tap_rd_req && !ing_store_rd_en |-> store_upd_tap_rd_gnt);
+
+  a_host_coef_read_last :
+  assert property (host_store_coef_rd_en |-> !canc_store_rd_en && !upd_store_coef_rd_req);
+
+  a_host_tap_read_last :
+  assert property (host_store_tap_rd_en |-> !ing_store_rd_en && !upd_store_tap_rd_req);
+
+  a_host_coef_read_issued :
+  assert property (host_store_coef_rd_en |=> coef_ram_rd_en && (coef_ram_rd_addr == $past(
+      host_store_coef_rd_addr
+  )));
+
+  a_host_tap_read_issued :
+  assert property (host_store_tap_rd_en |=> tap_ram_rd_en && (tap_ram_rd_addr == $past(
+      host_store_tap_rd_addr
+  )));
+
   a_upd_coef_read_issued :
   assert property (store_upd_coef_rd_gnt |=> coef_ram_rd_en && (coef_ram_rd_addr == $past(
       upd_store_coef_rd_addr
@@ -444,6 +472,11 @@ module cwk_vce_coef_store_chk
     host_open_q && reg_store_host_write && !reg_store_host_ram && !store_reg_host_done
     && !host_store_coef_wr_en && !upd_store_coef_wr_en);
 
+  c_host_read_behind_pass :
+  cover property (
+    host_open_q && !reg_store_host_write && !reg_store_host_ram && !store_reg_host_done
+    && upd_store_coef_rd_req && !canc_store_rd_en);
+
   c_fill_busy :
   cover property ($rose(store_reg_fill_busy));
 
@@ -522,6 +555,10 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .flight_all_tone          (flight_all_tone),
   .flight_all_commit_burst  (flight_all_commit_burst),
   .flight_all_commit_last   (flight_all_commit_last),
+  .host_store_coef_rd_en    (host_store_coef_rd_en),
+  .host_store_coef_rd_addr  (host_store_coef_rd_addr),
+  .host_store_tap_rd_en     (host_store_tap_rd_en),
+  .host_store_tap_rd_addr   (host_store_tap_rd_addr),
   .host_store_coef_wr_en    (host_store_coef_wr_en),
   .host_store_coef_wr_addr  (host_store_coef_wr_addr),
   .host_fill_wr_en          (u_host.fill_go)
