@@ -24,6 +24,9 @@ module cwk_vce_coef_store_tb;
   localparam int OWNER_CANC = 0;
   localparam int OWNER_ING = 1;
   localparam int OWNER_UPD = 2;
+  localparam int OWNER_HOST = 3;
+  // a host read completes four cycles after its slot
+  localparam int HOST_READ_DONE = RAM_RD_LAT + 1;
 
   // ==========================================================================
   // Run settings
@@ -248,6 +251,7 @@ module cwk_vce_coef_store_tb;
   int                  stat_host_reads;
   int                  stat_host_writes;
   int                  stat_host_waits;
+  int                  stat_host_behind_pass;
   int                  stat_fills;
   int                  stat_lowers;
   int                  stat_raises_in_use;
@@ -349,6 +353,14 @@ module cwk_vce_coef_store_tb;
   int                  check_addr;
   logic   [DATA_W-1:0] check_data;
   int                  host_serial;
+  bit                  host_slotted;
+  longint              host_slot_cycle;
+
+  // read expected at each RAM port in the next cycle
+  bit                  coef_port_due;
+  int                  coef_port_addr;
+  bit                  tap_port_due;
+  int                  tap_port_addr;
 
   // error former
   int                  ef_left;
@@ -437,6 +449,7 @@ module cwk_vce_coef_store_tb;
     commit_check_due.delete();
     host_open        = 1'b0;
     host_check_write = 1'b0;
+    host_slotted     = 1'b0;
     host_seen.delete();
     ef_left    = 0;
     fill_check = 1'b0;
@@ -921,7 +934,7 @@ module cwk_vce_coef_store_tb;
           fail($sformatf(
                "word at %0d carries tone %0d word %0d", rq_addr[0], data[119:104], data[103:96]));
         end
-      end else begin
+      end else if (rq_owner[0] == OWNER_UPD) begin
         upd_due = 1'b1;
         read_val[rq_addr[0]] = data;
         recv_coef[tone_of(rq_addr[0])]++;
@@ -959,6 +972,43 @@ module cwk_vce_coef_store_tb;
       void'(tq_expect.pop_front());
     end
     if (store_upd_tap_rd_valid !== upd_due) fail("updater tap valid out of step");
+  endtask
+
+  // The read presented at each port is the one the reference order picks
+  // in the cycle before.
+  task automatic check_read_ports();
+    if (coef_ram_rd_en !== coef_port_due
+        || (coef_port_due && int'(coef_ram_rd_addr) != coef_port_addr)) begin
+      fail($sformatf("coefficient read port %b at %0d, expected %b at %0d", coef_ram_rd_en,
+                     coef_ram_rd_addr, coef_port_due, coef_port_addr));
+    end
+    if (tap_ram_rd_en !== tap_port_due
+        || (tap_port_due && int'(tap_ram_rd_addr) != tap_port_addr)) begin
+      fail($sformatf("tap read port %b at %0d, expected %b at %0d", tap_ram_rd_en,
+                     tap_ram_rd_addr, tap_port_due, tap_port_addr));
+    end
+    coef_port_due = 1'b0;
+    tap_port_due  = 1'b0;
+    if (canc_store_rd_en) begin
+      coef_port_due  = 1'b1;
+      coef_port_addr = int'(canc_store_rd_addr);
+    end else if (upd_store_coef_rd_req) begin
+      coef_port_due  = 1'b1;
+      coef_port_addr = int'(upd_store_coef_rd_addr);
+    end else if (host_open && host_slotted && host_slot_cycle == cycle && !host_ram) begin
+      coef_port_due  = 1'b1;
+      coef_port_addr = host_addr;
+    end
+    if (ing_store_rd_en) begin
+      tap_port_due  = 1'b1;
+      tap_port_addr = int'(ing_store_rd_addr);
+    end else if (upd_store_tap_rd_req) begin
+      tap_port_due  = 1'b1;
+      tap_port_addr = int'(upd_store_tap_rd_addr);
+    end else if (host_open && host_slotted && host_slot_cycle == cycle && host_ram) begin
+      tap_port_due  = 1'b1;
+      tap_port_addr = host_addr;
+    end
   endtask
 
   // ==========================================================================
@@ -1029,9 +1079,17 @@ module cwk_vce_coef_store_tb;
   // Updater bookkeeping
   // ==========================================================================
   task automatic track_updater();
+    // Reference order on both read ports: canceller or ingress, then the
+    // pass, then the host.
+    if (store_upd_coef_rd_gnt !== (upd_store_coef_rd_req && !canc_store_rd_en)) begin
+      fail($sformatf("coefficient grant %b for request %b beside canceller read %b",
+                     store_upd_coef_rd_gnt, upd_store_coef_rd_req, canc_store_rd_en));
+    end
+    if (store_upd_tap_rd_gnt !== (upd_store_tap_rd_req && !ing_store_rd_en)) begin
+      fail($sformatf("tap grant %b for request %b beside ingress read %b",
+                     store_upd_tap_rd_gnt, upd_store_tap_rd_req, ing_store_rd_en));
+    end
     if (store_upd_coef_rd_gnt) begin
-      if (!upd_store_coef_rd_req) fail("coefficient grant without request");
-      if (canc_store_rd_en) fail("updater granted over the canceller");
       rq_owner.push_back(OWNER_UPD);
       rq_addr.push_back(int'(upd_store_coef_rd_addr));
       rq_issue.push_back(cycle);
@@ -1048,7 +1106,6 @@ module cwk_vce_coef_store_tb;
       rd_word++;
     end
     if (store_upd_tap_rd_gnt) begin
-      if (ing_store_rd_en) fail("updater granted over the ingress");
       tq_owner.push_back(OWNER_UPD);
       tq_addr.push_back(int'(upd_store_tap_rd_addr));
       tq_issue.push_back(cycle);
@@ -1146,9 +1203,43 @@ module cwk_vce_coef_store_tb;
     if (reg_store_host_req) begin
       host_seen.push_back(host_ram ? u_tap_ram.mem[host_addr] : u_coef_ram.mem[host_addr]);
     end
+    // A host read takes the first cycle after its request in which neither
+    // the canceller (the ingress) nor a pass read request takes the port.
+    if (host_open && !host_write && !host_slotted && cycle > host_req_cycle) begin
+      bit taken;
+      bit pass_ahead;
+      taken = host_ram ? (ing_store_rd_en || upd_store_tap_rd_req)
+                       : (canc_store_rd_en || upd_store_coef_rd_req);
+      pass_ahead = host_ram ? (upd_store_tap_rd_req && !ing_store_rd_en)
+                            : (upd_store_coef_rd_req && !canc_store_rd_en);
+      if (pass_ahead) stat_host_behind_pass++;
+      if (!taken) begin
+        host_slotted    = 1'b1;
+        host_slot_cycle = cycle;
+        if (host_ram) begin
+          tq_owner.push_back(OWNER_HOST);
+          tq_addr.push_back(host_addr);
+          tq_issue.push_back(cycle);
+          tq_expect.push_back('x);
+        end else begin
+          rq_owner.push_back(OWNER_HOST);
+          rq_addr.push_back(host_addr);
+          rq_issue.push_back(cycle);
+          rq_flight.push_back(-1);
+          rq_expect.push_back('x);
+        end
+      end
+    end
+    if (host_open && !host_write && host_slotted
+        && (store_reg_host_done !== (cycle == host_slot_cycle + longint'(HOST_READ_DONE)))) begin
+      fail($sformatf("host read slotted in cycle %0d, done %b in cycle %0d", host_slot_cycle,
+                     store_reg_host_done, cycle));
+    end
     if (store_reg_host_done) begin
       if (!host_open) begin
         fail("host done without a request");
+      end else if (!host_write && !host_slotted) begin
+        fail("host read done before its slot");
       end else if (host_write) begin
         host_check_write = 1'b1;
         check_ram        = host_ram;
@@ -1166,7 +1257,8 @@ module cwk_vce_coef_store_tb;
                ));
         stat_host_reads++;
       end
-      host_open = 1'b0;
+      host_open    = 1'b0;
+      host_slotted = 1'b0;
     end
     if (host_open && cycle - host_req_cycle > longint'(MAX_TONES) * W + 20000) begin
       fail("host access never completed");
@@ -1277,6 +1369,8 @@ module cwk_vce_coef_store_tb;
       offered_before   = TONE_CNT_W'(MAX_TONES);
       tap_due          = 1'b0;
       coef_due         = 1'b0;
+      coef_port_due    = 1'b0;
+      tap_port_due     = 1'b0;
       epoch_seen_cycle = -10;
     end else begin
       check_coef_reads();
@@ -1285,6 +1379,7 @@ module cwk_vce_coef_store_tb;
       check_write_order();
       track_updater();
       track_host();
+      check_read_ports();
       track_count();
       // drop finished flights
       while (flight_ids.size() > 0 && flight_finish[flight_ids[0]] >= 0
@@ -1346,7 +1441,8 @@ module cwk_vce_coef_store_tb;
     $display("host reads %0d writes %0d waited %0d, fills %0d lowers %0d resets %0d",
              stat_host_reads, stat_host_writes, stat_host_waits, stat_fills, stat_lowers,
              stat_resets);
-    $display("updater reads %0d, error writes %0d", stat_upd_reads, stat_error_writes);
+    $display("updater reads %0d, error writes %0d, host read cycles behind the pass %0d",
+             stat_upd_reads, stat_error_writes, stat_host_behind_pass);
     $display("raises within the count in use %0d, fills held for the ingress %0d, cuts %0d",
              stat_raises_in_use, stat_fills_held, stat_cuts);
 
@@ -1356,6 +1452,7 @@ module cwk_vce_coef_store_tb;
     if (stat_commit_waits < 1) fail("no commit waited for its tone");
     if (stat_host_waits < 1) fail("no host coefficient write waited");
     if (stat_host_reads < 10 || stat_host_writes < 10) fail("too few host accesses");
+    if (stat_host_behind_pass < 1) fail("no host read waited for a pass read");
     if (stat_fills < 1) fail("no zero fill finished");
     if (stat_raises_in_use < 1) fail("no count was raised within the count in use");
     if (stat_resets < reset_count_goal) fail("fewer resets than asked");
