@@ -62,8 +62,8 @@ module cwk_vce_formal
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
-  // Host reads rank ahead of the pass, so a pass read waits for at most W
-  // canceller reads after its request or after the last host read slot.
+  // A pass read is granted in every cycle the canceller leaves free, and
+  // the canceller reads at most W cycles in a row.
   localparam int PASS_READ_WAIT = COEF_WORDS;
   localparam int WAIT_W = 8;
 
@@ -1120,8 +1120,10 @@ module cwk_vce_formal
   logic [TONE_W-1:0] upd_read_req_tone;
   logic              upd_read_req_q;
   logic [TONE_W-1:0] upd_read_req_tone_q;
+  logic              upd_tap_req;
 
   assign upd_read_req = u_dut.upd_store_coef_rd_req;
+  assign upd_tap_req = u_dut.upd_store_tap_rd_req;
   assign upd_read_req_tone = u_dut.upd_store_coef_rd_addr[COEF_ADDR_W-1-:TONE_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1166,8 +1168,8 @@ module cwk_vce_formal
 
   always_comb begin
     unique case ({host_write_q, host_ram_q})
-      2'b00:   host_slot_taken = canc_rd_en;
-      2'b01:   host_slot_taken = ing_rd_en;
+      2'b00:   host_slot_taken = canc_rd_en || upd_read_req;
+      2'b01:   host_slot_taken = ing_rd_en || upd_tap_req;
       2'b10:   host_slot_taken = u_dut.upd_store_coef_wr_en || u_dut.u_coef_store.u_host.fill_go;
       default: host_slot_taken = u_dut.ef_store_wr_en || u_dut.upd_store_tap_wr_en;
     endcase
@@ -1185,9 +1187,11 @@ module cwk_vce_formal
   logic [WAIT_W-1:0] host_latency;
   logic [WAIT_W-1:0] upd_read_wait_q;
   logic              host_coef_read;
+  logic              host_tap_read;
 
   assign host_go = u_dut.u_coef_store.u_host.read_go || u_dut.u_coef_store.u_host.write_go;
   assign host_coef_read = u_dut.u_coef_store.u_host.read_go && !host_ram_q;
+  assign host_tap_read = u_dut.u_coef_store.u_host.read_go && host_ram_q;
   assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1201,7 +1205,7 @@ module cwk_vce_formal
     end else begin
       commit_wait_q <= (commit_req && !commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
-      upd_read_wait_q <= (upd_read_req && !upd_coef_read && !host_coef_read
+      upd_read_wait_q <= (upd_read_req && !upd_coef_read
                           && (upd_read_wait_q != '1)) ? upd_read_wait_q + WAIT_W'(1) : '0;
       if (host_req || host_done) host_busy_q <= host_req;
       if (host_req || host_done || host_go) host_gone_q <= host_go;
@@ -1228,7 +1232,10 @@ module cwk_vce_formal
       assert (!host_done || (host_gone_q && (host_since_go_q == host_latency)));
       assert (!host_gone_q || (host_since_go_q <= host_latency));
       assert (upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT));
-      assert (!upd_read_req || canc_rd_en || host_coef_read || upd_coef_read);
+      assert (!upd_read_req || canc_rd_en || upd_coef_read);
+      assert (!upd_tap_req || ing_rd_en || u_dut.store_upd_tap_rd_gnt);
+      assert (!host_coef_read || !upd_read_req);
+      assert (!host_tap_read || !upd_tap_req);
 `endif
     end
   end

@@ -55,6 +55,8 @@ module cwk_vce_formal_sva
     input logic                         store_reg_host_done,
     input logic                         store_upd_coef_rd_gnt,
     input logic                         upd_store_coef_rd_req,
+    input logic                         store_upd_tap_rd_gnt,
+    input logic                         upd_store_tap_rd_req,
     input logic                         store_ing_commit_pending,
     input logic                         host_read_go,
     input logic                         host_write_go,
@@ -89,8 +91,8 @@ module cwk_vce_formal_sva
   localparam int HOST_WRITE_LAT = 1;
   localparam int HOST_READ_LAT = RAM_RD_LAT + 1;
   localparam int TAP_READ_AHEAD = 3;
-  // Host reads rank ahead of the pass, so a pass read waits for at most W
-  // canceller reads after its request or after the last host read slot.
+  // A pass read is granted in every cycle the canceller leaves free, and
+  // the canceller reads at most W cycles in a row.
   localparam int PASS_READ_WAIT = COEF_WORDS;
   // The zero fill goes ahead of a host write for up to W writes a tone.
   localparam int HOST_FILL_MAX = MAX_TONES * COEF_WORDS;
@@ -434,8 +436,8 @@ module cwk_vce_formal_sva
 
   always_comb begin
     unique case ({host_write_q, host_ram_q})
-      2'b00:   host_slot_taken = canc_store_rd_en;
-      2'b01:   host_slot_taken = ing_store_rd_en;
+      2'b00:   host_slot_taken = canc_store_rd_en || upd_store_coef_rd_req;
+      2'b01:   host_slot_taken = ing_store_rd_en || upd_store_tap_rd_req;
       2'b10:   host_slot_taken = upd_store_coef_wr_en || fill_coef_wr_en;
       default: host_slot_taken = ef_store_wr_en || upd_store_tap_wr_en;
     endcase
@@ -453,9 +455,11 @@ module cwk_vce_formal_sva
   logic [WAIT_W-1:0] host_latency;
   logic [WAIT_W-1:0] upd_read_wait_q;
   logic              host_coef_read;
+  logic              host_tap_read;
 
   assign host_go = host_read_go || host_write_go;
   assign host_coef_read = host_read_go && !host_ram_q;
+  assign host_tap_read = host_read_go && host_ram_q;
   assign host_latency = host_write_q ? WAIT_W'(HOST_WRITE_LAT) : WAIT_W'(HOST_READ_LAT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -471,7 +475,7 @@ module cwk_vce_formal_sva
     end else begin
       commit_wait_q <= (upd_store_commit_req && !store_upd_commit_gnt && (commit_wait_q != '1)) ?
           commit_wait_q + WAIT_W'(1) : '0;
-      upd_read_wait_q <= (upd_store_coef_rd_req && !store_upd_coef_rd_gnt && !host_coef_read
+      upd_read_wait_q <= (upd_store_coef_rd_req && !store_upd_coef_rd_gnt
                           && (upd_read_wait_q != '1)) ? upd_read_wait_q + WAIT_W'(1) : '0;
       if (reg_store_host_req || store_reg_host_done) host_busy_q <= reg_store_host_req;
       if (reg_store_host_req || store_reg_host_done || host_go) host_gone_q <= host_go;
@@ -486,13 +490,15 @@ module cwk_vce_formal_sva
                    && !host_may_wait && (host_free_q != '1)) begin
         host_free_q <= host_free_q + WAIT_W'(1);
       end
-      // fill writes ahead of the access are counted apart from other waits
+      // Fill writes ahead of the access are counted apart from other waits.
+      // A read is not counted while a pass runs, because at full load it can
+      // wait for the whole pass.
       if (!host_busy_q || store_reg_host_done) begin
         host_wait_q <= '0;
         host_fill_q <= '0;
       end else if (fill_coef_wr_en) begin
         if (host_fill_q != '1) host_fill_q <= host_fill_q + HOST_FILL_W'(1);
-      end else if (host_wait_q != '1) begin
+      end else if ((host_write_q || !upd_all_pass_active) && (host_wait_q != '1)) begin
         host_wait_q <= host_wait_q + 16'd1;
       end
     end
@@ -512,13 +518,23 @@ module cwk_vce_formal_sva
 
   a_pass_read_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_store_coef_rd_req && !canc_store_rd_en && !host_coef_read |-> store_upd_coef_rd_gnt)
+    upd_store_coef_rd_req && !canc_store_rd_en |-> store_upd_coef_rd_gnt)
   else $error("pass read refused a free coefficient read slot");
+
+  a_pass_tap_read_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_store_tap_rd_req && !ing_store_rd_en |-> store_upd_tap_rd_gnt)
+  else $error("pass read refused a free tap read slot");
 
   a_progress_host_pass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_read_wait_q <= WAIT_W'(PASS_READ_WAIT))
-  else $error("pass read waited %0d cycles with no host read slot", upd_read_wait_q);
+  else $error("pass read waited %0d cycles for a coefficient read slot", upd_read_wait_q);
+
+  a_host_read_behind_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (host_coef_read |-> !upd_store_coef_rd_req) and (host_tap_read |-> !upd_store_tap_rd_req))
+  else $error("host read took a slot that a pass read request wanted");
 
   a_progress_host_watchdog :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -610,6 +626,8 @@ bind cwk_vce cwk_vce_formal_sva u_formal_sva (
     .store_reg_host_done      (store_reg_host_done),
     .store_upd_coef_rd_gnt    (store_upd_coef_rd_gnt),
     .upd_store_coef_rd_req    (upd_store_coef_rd_req),
+    .store_upd_tap_rd_gnt     (store_upd_tap_rd_gnt),
+    .upd_store_tap_rd_req     (upd_store_tap_rd_req),
     .store_ing_commit_pending (store_ing_commit_pending),
     .host_read_go             (u_coef_store.u_host.read_go),
     .host_write_go            (u_coef_store.u_host.write_go),
