@@ -14,8 +14,10 @@ COEF_STORE_TB    := dv/common/cwk_tb_pkg.sv dv/common/cwk_tb_ram.sv $(COEF_STORE
 COEF_STORE_VLT   := dv/common/cwk_tb.vlt $(COEF_STORE_DIR)/coef_store_tb.vlt
 COEF_STORE_ALL   := $(COEF_STORE_RTL) $(COEF_STORE_CHK) $(COEF_STORE_TB) $(COEF_STORE_VLT)
 
-# Sizes are LINESxTONES. Each run names its size, seed and plusargs.
-COEF_STORE_RUNS  := 16x2048:1:+cycles=3000000+count_odds=400000+min_passes=1 \
+# Sizes are LINESxTONES. Each run names its size, seed and plusargs. A pass
+# over 2,048 tones takes about a million cycles here, so the full-size run
+# leaves two million cycles between its two resets.
+COEF_STORE_RUNS  := 16x2048:1:+cycles=6000000+count_odds=400000+min_passes=1 \
                     16x64:1:+cycles=400000 16x64:2:+cycles=400000 \
                     8x128:1:+cycles=400000 8x128:2:+cycles=400000 \
                     4x16:1:+cycles=400000 4x16:2:+cycles=400000 \

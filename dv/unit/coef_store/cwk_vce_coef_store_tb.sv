@@ -368,6 +368,7 @@ module cwk_vce_coef_store_tb;
   // tone count
   logic   [TONE_CNT_W-1:0] offered_before;
   int                  count_burst;
+  bit                  first_raise_due;
   bit                  fill_base_due;
   bit                  fill_busy_prev;
   bit                  fill_check;
@@ -455,6 +456,7 @@ module cwk_vce_coef_store_tb;
     fill_check = 1'b0;
     fill_base_due = 1'b0;
     count_burst = 0;
+    first_raise_due = 1'b0;
     fill_host_touched.delete();
     cfg_tone_count         = TONE_CNT_W'(MAX_TONES);
     upd_store_pass_active  = 1'b0;
@@ -828,13 +830,23 @@ module cwk_vce_coef_store_tb;
   // within one symbol.
   task automatic drive_tone_count();
     int next;
-    // a lower count first, so the first rise zero-fills under traffic
+    // A lower count first, and a raise once a boundary has applied it, so
+    // the first rise zero-fills under traffic. The raise waits for the
+    // boundary because a symbol can last longer than any request burst.
     if (first_after_reset && life == 0) begin
-      cfg_tone_count = TONE_CNT_W'((MAX_TONES > 4) ? MAX_TONES / 2 : MAX_TONES - 1);
-      count_burst    = $urandom_range(30, 2);
+      cfg_tone_count  = TONE_CNT_W'((MAX_TONES > 4) ? MAX_TONES / 2 : MAX_TONES - 1);
+      first_raise_due = 1'b1;
       return;
     end
     if (store_reg_fill_busy) return;
+    if (first_raise_due) begin
+      if (ing_store_sym_tone_count != cfg_tone_count) return;
+      first_raise_due = 1'b0;
+      next = $urandom_range(MAX_TONES, int'(cfg_tone_count) + 1);
+      cfg_tone_count = TONE_CNT_W'(next);
+      if ($test$plusargs("trace")) $display("[%0d] tone count request %0d", cycle, next);
+      return;
+    end
     if (count_burst > 0) begin
       count_burst--;
       if (count_burst != 0) return;
@@ -1279,6 +1291,7 @@ module cwk_vce_coef_store_tb;
     if (int'(store_ing_epoch) != tb_epoch % 256) fail("epoch counter differs from passes done");
     if (store_reg_epoch !== (epoch_seen_cycle == cycle - 1)) fail("epoch pulse out of step");
     if (upd_store_pass_done) begin
+      if ($test$plusargs("trace")) $display("[%0d] pass done", cycle);
       epoch_seen_cycle = cycle;
       tb_epoch++;
       tone_done.delete();
