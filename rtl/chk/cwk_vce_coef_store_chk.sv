@@ -404,6 +404,12 @@ module cwk_vce_coef_store_chk
   a_pass_ends_at_done :
   assert property (upd_store_pass_done |=> !store_ing_pass_active);
 
+  // a pass flag high in the first cycle after reset starts a pass as well
+  a_pass_starts_at_rise :
+  assert property (
+    upd_store_pass_active && !$past(upd_store_pass_active) && !upd_store_pass_done
+    |=> store_ing_pass_active);
+
   a_tone_count_range :
   assert property (
     store_ing_tone_count <= TONE_CNT_W'(MAX_TONES) && store_ing_tone_count != '0

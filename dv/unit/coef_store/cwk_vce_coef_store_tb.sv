@@ -1282,6 +1282,8 @@ module cwk_vce_coef_store_tb;
   // Epoch, tone count and fill checks
   // ==========================================================================
   longint                  epoch_seen_cycle;
+  bit                      pass_view;
+  bit                      pass_flag_prev;
   logic   [TONE_CNT_W-1:0] count_prev;
   bit                      count_prev_busy;
   bit                      raise_due;
@@ -1289,6 +1291,15 @@ module cwk_vce_coef_store_tb;
 
   task automatic track_count();
     if (int'(store_ing_epoch) != tb_epoch % 256) fail("epoch counter differs from passes done");
+
+    // The ingress sees a pass from the cycle after the pass flag rises to
+    // the cycle after the done pulse.
+    if (store_ing_pass_active !== pass_view) begin
+      fail($sformatf("ingress pass view %b, expected %b", store_ing_pass_active, pass_view));
+    end
+    if (upd_store_pass_done) pass_view = 1'b0;
+    else if (upd_store_pass_active && !pass_flag_prev) pass_view = 1'b1;
+    pass_flag_prev = upd_store_pass_active;
     if (store_reg_epoch !== (epoch_seen_cycle == cycle - 1)) fail("epoch pulse out of step");
     if (upd_store_pass_done) begin
       if ($test$plusargs("trace")) $display("[%0d] pass done", cycle);
@@ -1385,6 +1396,8 @@ module cwk_vce_coef_store_tb;
       coef_port_due    = 1'b0;
       tap_port_due     = 1'b0;
       epoch_seen_cycle = -10;
+      pass_view        = 1'b0;
+      pass_flag_prev   = 1'b0;
     end else begin
       check_coef_reads();
       check_tap_reads();
