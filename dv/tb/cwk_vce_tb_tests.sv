@@ -573,6 +573,7 @@ module cwk_vce_tb_tests;
   `include "cwk_vce_tb_tests_cover.svh"
   `include "cwk_vce_tb_tests_cover2.svh"
   `include "cwk_vce_tb_tests_timing.svh"
+  `include "cwk_vce_tb_tests_hostpass.svh"
   `include "cwk_vce_tb_tests_rules.svh"
   `include "cwk_vce_tb_tests_count.svh"
 
@@ -660,6 +661,7 @@ module cwk_vce_tb_tests;
         if (!found) dispatch_cover(name, found);
         if (!found) dispatch_cover2(name, found);
         if (!found) dispatch_timing(name, found);
+        if (!found) dispatch_hostpass(name, found);
         if (!found) dispatch_rules(name, found);
         if (!found) dispatch_count(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
