@@ -696,11 +696,10 @@ endtask
 // Host read loop while a pass runs under a source that never pauses
 // ============================================================================
 // The host reads coefficient words of a tone outside the count as fast as
-// the APB allows, for LOOP_SYMBOLS symbols behind the sync symbol. Host
-// reads rank ahead of the pass, and the free cycle after each tone is the
-// only one the canceller leaves, so the pass gets no read slot while the
-// loop runs. The test counts the commit writes in that time and measures
-// how long the pass takes.
+// the APB allows, for HOST_LOOP_SYMBOLS symbols behind the sync symbol. The
+// free cycle after each tone is the only one the canceller leaves, and the
+// pass ranks ahead of the host there. The test counts the commit writes in
+// that time and measures how long the pass takes.
 localparam int HOST_LOOP_SYMBOLS = 12;
 
 task automatic test_host_read_loop_pass();
@@ -817,24 +816,14 @@ endtask
 // ============================================================================
 // Host read loop during a pass at full size and full load
 // ============================================================================
-// The pass of a 2,048-tone sync symbol runs under one symbol per 143,750
+// The pass of a 2,048-tone sync symbol runs under one symbol per 143,360
 // cycles while the host polls word W of tone 0, which no pass touches, as
 // fast as the APB allows: HOST_CMD, HOST_STATUS until done, HOST_RDATA0.
-// The pass length is reported against the 8-symbol bound, which such a loop
-// may exceed.
-localparam int HOST_FULL_SYMBOLS = 14;
-
+// The pass must still end within 8 symbols of 143,750 cycles.
 task automatic test_host_read_loop_full();
   /*verilator no_inline_task*/
   localparam int HIGH_WORDS = COEF_STRIDE - COEF_WORDS;
-  logic            [DATA_W-1:0] written      [HIGH_WORDS];
-  logic            [DATA_W-1:0] word;
-  logic            [      31:0] part;
-  longint unsigned              start;
-  longint unsigned              sync_end;
-  longint unsigned              pass_end;
-  int unsigned                  reads;
-  real                          length;
+  logic [DATA_W-1:0] word;
 
   if (HIGH_WORDS == 0) begin
     fail("the build has no words at or above W");
@@ -847,46 +836,13 @@ task automatic test_host_read_loop_full();
   set_feq(1'b1);
   line_cmd(CMD_REJOIN, ALL_LINES);
   for (int w = 0; w < HIGH_WORDS; w++) begin
-    written[w] = gen_coef_word(rng, RULES_MAGNITUDE);
-    do_host_write(MODEL_RAM_COEF, COEF_WORDS + w, written[w]);
+    word = gen_coef_word(rng, RULES_MAGNITUDE);
+    do_host_write(MODEL_RAM_COEF, COEF_WORDS + w, word);
   end
   seed_gate_pilots(MAX_TONES);
 
-  reg_write(REG_EVENT_STATUS, 32'hFF);
-  reg_write(REG_EVENT_ENABLE, 32'(1 << EVENT_EPOCH));
-  tb.u_src.configure(SRC_FIXED_RATE, seed);
-  start = tb.u_scoreboard.beats_in;
-  send_symbol(sync_symbol(), MAX_TONES, ALL_LINES, DATA_PILOT);
-  send_data_symbols(HOST_FULL_SYMBOLS, MAX_TONES, ALL_LINES, DATA_SMALL);
-  wait_beats_in(start + MAX_TONES * NUM_BEATS);
-  sync_end = tb.cycle;
-
-  // reads until the pass ends, the whole word first
-  do_host_read(MODEL_RAM_COEF, COEF_WORDS, word);
-  if (word !== written[0]) fail($sformatf("host read %032h, written %032h", word, written[0]));
-  reads = 1;
-  while (!tb.irq && tb.cycle < sync_end + HOST_FULL_SYMBOLS * SYMBOL_CYCLES) begin
-    reg_write(REG_HOST_CMD, 32'd0);
-    if (last_slverr) fail("host read refused");
-    do_host_wait();
-    reg_read(REG_HOST_RDATA0, part);
-    if (part !== written[0][31:0]) begin
-      fail($sformatf("host read %08h in HOST_RDATA0, written %08h", part, written[0][31:0]));
-    end
-    reads++;
-  end
-  while (!tb.irq && tb.cycle < sync_end + HOST_FULL_SYMBOLS * SYMBOL_CYCLES) @(posedge tb.clk);
-  pass_end = tb.cycle;
-  length   = real'(pass_end - sync_end) / real'(SYMBOL_CYCLES);
-  $display("RESULT host_loop_pass_length_symbols=%0.2f cycles=%0d reads=%0d limit=8", length,
-           pass_end - sync_end, reads);
-  if (!tb.irq) fail($sformatf("no pass ended within %0d symbols", HOST_FULL_SYMBOLS));
-
-  wait_traffic();
-  wait_pass_done(PASS_BOUND);
-  tb.u_src.configure(SRC_BACK_TO_BACK, seed);
-  check_coef_image(MAX_TONES);
-  check_tap_image(MAX_TONES);
+  hostpass_measure("host_read_loop_full", HOSTPASS_COEF_READ, COEF_WORDS, MAX_TONES, 0,
+                   SYMBOL_CYCLES);
   rules_check_words(0, 1, COEF_WORDS, COEF_STRIDE - 1);
 endtask
 
