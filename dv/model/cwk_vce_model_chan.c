@@ -1141,7 +1141,7 @@ static void cwk_chan_dbl_update(int walsh, uint16_t eff, uint16_t join,
     if (contributing & (1u << row)) {
       record |= (uint16_t)(1u << walsh);
     }
-    if (record != 0xFFFFu && ((rows & (1u << row)) || record != 0)) {
+    if (record != 0xFFFFu) {
       partial |= (uint16_t)(1u << row);
     }
   }

@@ -557,6 +557,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   uint16_t contributing = 0;
   uint16_t completing = 0;
   uint16_t partial = 0;
+  uint16_t joiners = 0;
   uint16_t bit_k = (uint16_t)(1u << sym->walsh);
   int completes = 0;
   int tone;
@@ -569,15 +570,19 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
 
   /* rows of the joining estimator, and whether the batch completes. A line
      JOINING at the end of the sync symbol but left out of its line-valid
-     mask keeps the batch running too. */
+     mask keeps the batch running, and the symbol then adds to no record. */
   if (cwk_m.join_en && sym->batch && !sym->malformed && cwk_lines_joining()) {
-    uint16_t needed = (uint16_t)(rows | cwk_joining_now());
+    uint16_t needed;
+    int recording;
 
+    joiners = cwk_joining_now();
+    needed = (uint16_t)(rows | joiners);
+    recording = (joiners & (uint16_t)~sym->joining) == 0;
     completes = 1;
     for (i = 0; i < cwk_m.num_lines; i++) {
       uint16_t record = cwk_m.join_record[i];
 
-      if ((accepted & rows & (1u << i)) && !(record & bit_k)) {
+      if (recording && (accepted & rows & (1u << i)) && !(record & bit_k)) {
         contributing |= (uint16_t)(1u << i);
         record |= bit_k;
         if (record == 0xFFFFu) {
@@ -603,7 +608,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
       if (contributing & (1u << i)) {
         record |= bit_k;
       }
-      if (record != 0xFFFFu && ((rows & (1u << i)) || record != 0)) {
+      if (record != 0xFFFFu) {
         partial |= (uint16_t)(1u << i);
       }
     }
@@ -626,11 +631,11 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
       }
     }
 
-    /* incomplete rows keep no partial sums */
+    /* incomplete rows keep no partial sums and no older words */
     for (i = 0; i < cwk_m.num_lines; i++) {
       for (j = 0; j < cwk_m.num_lines; j++) {
         if (j != i && (partial & (1u << i)) &&
-            ((sym->joining >> i) & 1u || (sym->joining >> j) & 1u)) {
+            ((joiners >> i) & 1u || (joiners >> j) & 1u)) {
           cwk_word_set(cwk_entry(coef, i, j), i % 4, 0, 0);
         }
       }

@@ -719,6 +719,293 @@ static void test_batch_bound_restart(void) {
 }
 
 /* ============================================================================
+ * Records only on sync symbols whose mask holds every joiner
+ * ============================================================================ */
+
+#define OLD_PART 8000
+
+static void entry_set(int i, int j, int tone, int re, int im) {
+  svBitVecVal word[4];
+  int address = tone * cwk_m.coef_stride + cwk_m.pair_word[i][j];
+
+  cwk_model_ram_read(0, address, word);
+  set_sample(word, i % 4, re, im);
+  cwk_model_ram_write(0, address, word);
+}
+
+/* Words from before the batch in the rows and columns of lines */
+static void old_words(unsigned lines) {
+  int tone;
+  int i;
+  int j;
+
+  for (tone = 0; tone < join_tones; tone++) {
+    for (i = 0; i < JOIN_LINES; i++) {
+      for (j = 0; j < JOIN_LINES; j++) {
+        if (i != j && ((lines >> i) & 1u || (lines >> j) & 1u)) {
+          entry_set(i, j, tone, OLD_PART - 7 * tone - i, -OLD_PART + 5 * j);
+        }
+      }
+    }
+  }
+}
+
+/* Entries of rows and columns of lines in image E+1 that are not zero */
+static int joiner_entries_left(unsigned lines) {
+  int left = 0;
+  int tone;
+  int i;
+  int j;
+
+  for (tone = 0; tone < join_tones; tone++) {
+    for (i = 0; i < JOIN_LINES; i++) {
+      for (j = 0; j < JOIN_LINES; j++) {
+        if (i != j && ((lines >> i) & 1u || (lines >> j) & 1u)) {
+          left += entry(i, j, tone, 1, 0) != 0 || entry(i, j, tone, 1, 1) != 0;
+        }
+      }
+    }
+  }
+  return left;
+}
+
+/* Line 3 is left out of the mask of the first five sync symbols of its
+   batch with line 2. Their passes count, but add to no record and leave the
+   old words of line 3's column, so the records start empty on the first
+   sync symbol that holds both joiners and every estimate is formed from
+   zero. */
+static void test_join_late_joiner(void) {
+  int sync = 0;
+  int line;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[2][0] = 250;
+  pattern[3][1] = 30;
+  old_words(0xC);
+  CHECK_EQ("late rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("late join", command(OP_JOIN, 0xC), 0);
+
+  valid_lines = 0x7;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("late seeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= 2; n++, sync++) {
+    CHECK_EQ("late pass outside", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("late passes counted", cwk_model_batch_passes(), n);
+    for (line = 0; line < JOIN_LINES; line++) {
+      CHECK_EQ("late no record", cwk_model_join_record(line), 0);
+    }
+    CHECK_EQ("late old column", entry(0, 3, 5, 1, 0), OLD_PART - 35);
+    CHECK_EQ("late old row 2", entry(2, 0, 5, 1, 1), -OLD_PART);
+    CHECK_EQ("late no completion", cwk_m.pass_completes, 0);
+    finish_pass();
+  }
+
+  /* both joiners in the mask: new sets, three seeding rows, one period */
+  valid_lines = 0xF;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("late reseeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= 16; n++, sync++) {
+    CHECK_EQ("late pass", join_symbol(16 * sync, 1), 1);
+    if (n == 1) {
+      CHECK_EQ("late first sum from zero", entry(0, 3, 5, 1, 0),
+               2 * 5 * cwk_walsh(3, sync & 15) * cwk_walsh(3, sync & 15));
+      CHECK_EQ("late first record", cwk_model_join_record(0), 1 << (sync & 15));
+    }
+    CHECK_EQ("late completes", cwk_m.pass_completes, n == 16);
+    finish_pass();
+  }
+  CHECK_EQ("late count", cwk_model_batch_passes(), 18);
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("late joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("late join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("late estimate 0,3", entry(0, 3, 5, 0, 0), -160);
+  CHECK_EQ("late estimate 0,3 im", entry(0, 3, 5, 0, 1), 0);
+  CHECK_EQ("late estimate 2,0", entry(2, 0, 0, 0, 0), -8000);
+  CHECK_EQ("late estimate 3,1", entry(3, 1, 9, 0, 0), -960);
+  CHECK_EQ("late estimate 1,3", entry(1, 3, 9, 0, 0) | entry(1, 3, 9, 0, 1), 0);
+  CHECK_EQ("late estimate 2,3", entry(2, 3, 2, 0, 0) | entry(3, 2, 2, 0, 1), 0);
+  CHECK_EQ("late model errors", cwk_model_error_count(), 0);
+}
+
+/* Line 3 joins beside lines 0 to 2 and is outside every mask, so no sync
+   symbol records and the 48th pass completes the batch. It writes zero to
+   every entry of line 3's row and column, which held old words. */
+static void test_join_never_in_mask(void) {
+  int kept_01;
+  int sync = 0;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[3][1] = 30;
+  old_words(0x8);
+  entry_set(0, 1, 4, 123, -45);
+  kept_01 = entry(0, 1, 4, 0, 0);
+  CHECK_EQ("never rejoin", command(OP_REJOIN, 0x7), 0);
+  CHECK_EQ("never join", command(OP_JOIN, 0x8), 0);
+  valid_lines = 0x7;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("never seeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= BOUND_PASSES; n++, sync++) {
+    CHECK_EQ("never pass", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("never count", cwk_model_batch_passes(), n);
+    CHECK_EQ("never record", cwk_model_join_record(0) | cwk_model_join_record(3), 0);
+    CHECK_EQ("never completes", cwk_m.pass_completes, n == BOUND_PASSES);
+    if (n == BOUND_PASSES - 1) {
+      CHECK_EQ("never old words kept", joiner_entries_left(0x8), 6 * join_tones);
+    }
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("never zeroed", joiner_entries_left(0x8), 0);
+      CHECK_EQ("never others kept", entry(0, 1, 4, 1, 0), kept_01);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("never joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("never join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("never effective", cwk_model_effective(), 0x7);
+  CHECK_EQ("never model errors", cwk_model_error_count(), 0);
+}
+
+/* Lines 2 and 3 record four indices, then line 2 leaves and the mask of
+   every later sync symbol holds lines 0 and 1 only. The pass that clears
+   line 2 and the later passes count, and the 48th completes the batch with
+   zero in every entry of line 3's row and column, where rows 0, 1 and 3
+   held partial sums. */
+static void test_join_partial_outside(void) {
+  int sync;
+  int passes;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[1][3] = -9;
+  pattern[2][0] = 40;
+  pattern[3][1] = 30;
+  CHECK_EQ("partial rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("partial join", command(OP_JOIN, 0xC), 0);
+  record_four_indices("partial seeding", "partial pass");
+  CHECK_EQ("partial record 3", cwk_model_join_record(3), 0xF);
+  CHECK_EQ("partial sum 0,3", entry(0, 3, 1, 0, 0), 4 * 2 * 5);
+  CHECK_EQ("partial sum 3,1", entry(3, 1, 1, 0, 0), 4 * 2 * 30);
+
+  CHECK_EQ("partial leave 2", command(OP_LEAVE, 0x4), 0);
+  valid_lines = 0x3;
+  sync = 4;
+  CHECK_EQ("partial clear pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("partial clear counted", cwk_model_batch_passes(), 5);
+  CHECK_EQ("partial records kept", cwk_model_join_record(0), 0xF);
+  CHECK_EQ("partial sum kept", entry(0, 3, 1, 1, 0), 4 * 2 * 5);
+  finish_pass();
+  for (n = 0; n < 2; n++) {
+    CHECK_EQ("partial reseeding", join_symbol(16 * sync++, 1), 0);
+  }
+  passes = cwk_model_batch_passes();
+  for (n = passes + 1; n <= BOUND_PASSES; n++) {
+    CHECK_EQ("partial outside pass", join_symbol(16 * sync++, 1), 1);
+    CHECK_EQ("partial outside count", cwk_model_batch_passes(), n);
+    CHECK_EQ("partial no record", cwk_model_join_record(1), 0xF);
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("partial zeroed", joiner_entries_left(0x8), 0);
+      CHECK_EQ("partial cleared leaver", joiner_entries_left(0x4), 0);
+    } else {
+      CHECK_EQ("partial sum held", entry(1, 3, 1, 1, 0), -4 * 2 * 9);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("partial joined", reg_read(0x02C), 0x8A);
+  CHECK_EQ("partial join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("partial model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * A changed tone count restarts the batch
+ * ============================================================================ */
+
+/* Four indices are recorded at 16 tones. A sync symbol at 8 tones then
+   restarts the records and its pass sums from zero, and the boundary back
+   at 16 tones restarts them again, so the estimate of every tone comes from
+   one whole period at 16 tones. A completing pass that still runs at a
+   boundary with a changed count completes nothing. */
+static void test_join_tone_count(void) {
+  int sync;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[2][0] = 250;
+  pattern[3][1] = 30;
+  CHECK_EQ("count rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("count join", command(OP_JOIN, 0xC), 0);
+  record_four_indices("count seeding", "count pass");
+  CHECK_EQ("count four records", cwk_model_join_record(2), 0xF);
+
+  /* lowered for one sync symbol */
+  CHECK_EQ("count lower", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  sync = 4;
+  CHECK_EQ("count low pass", join_symbol(16 * sync, 1), 1);
+  CHECK_EQ("count restarted", cwk_model_join_record(2), 1 << sync);
+  CHECK_EQ("count low passes", cwk_model_batch_passes(), 1);
+  CHECK_EQ("count sum from zero", entry(2, 0, 3, 1, 0), 2 * 250);
+  finish_pass();
+  sync++;
+
+  /* raised again: the fill, then a boundary that restarts */
+  CHECK_EQ("count raise", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  cwk_model_zero_fill_done();
+  join_tones = 16;
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count raised records", cwk_model_join_record(2), 0);
+  CHECK_EQ("count raised passes", cwk_model_batch_passes(), 0);
+  CHECK_EQ("count still joining", reg_read(0x02C), 0x5A);
+
+  /* a write of the count in use restarts nothing */
+  for (n = 1; n <= 16; n++, sync++) {
+    CHECK_EQ("count pass", join_symbol(16 * sync, 1), 1);
+    if (n == 2) {
+      CHECK_EQ("count same value", cwk_model_apb_write(0x010, 16, 0xF), 0);
+      join_symbol(16 * sync + 1, 0);
+      CHECK_EQ("count same kept", cwk_model_batch_passes(), 2);
+    }
+    CHECK_EQ("count completes", cwk_m.pass_completes, n == 16);
+    if (n < 16) {
+      finish_pass();
+    }
+  }
+
+  /* the completing pass still runs at a lowered boundary */
+  CHECK_EQ("count completing estimate", entry(2, 0, 12, 1, 0), -8000);
+  CHECK_EQ("count lower again", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  CHECK_EQ("count pass at boundary", join_symbol(16 * sync + 1, 0), 1);
+  CHECK_EQ("count no completion", cwk_m.pass_completes, 0);
+  CHECK_EQ("count cleared records", cwk_model_join_record(2), 0);
+  finish_pass();
+  join_symbol(16 * sync + 2, 0);
+  CHECK_EQ("count not joined", reg_read(0x02C), 0x5A);
+  CHECK_EQ("count no join done", reg_read(0x040) & 0x20, 0);
+
+  /* one whole period at 8 tones completes it */
+  for (n = 1; n <= 16; n++) {
+    sync++;
+    CHECK_EQ("count low period", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("count low completes", cwk_m.pass_completes, n == 16);
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("count join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("count estimate", entry(2, 0, 7, 0, 0), -8000);
+  CHECK_EQ("count model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
  * Block reset drops the clear set, the records and pending activations
  * ============================================================================ */
 
@@ -864,6 +1151,10 @@ void test_join(void) {
   test_join_minimal();
   test_batch_bound();
   test_batch_bound_restart();
+  test_join_late_joiner();
+  test_join_never_in_mask();
+  test_join_partial_outside();
+  test_join_tone_count();
   test_join_reset();
   test_feq_track(1);
   test_feq_track(0);
