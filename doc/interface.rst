@@ -693,14 +693,17 @@ for every entry that involves a joining line, the correlation of one whole
 Walsh period in the entry's own coefficient RAM slot. The canceller does not
 apply these slots, because a joining line is not effective.
 
-Every row i keeps a 16-bit record of the Walsh indices it has contributed.
-All records are cleared when a batch starts, and a boundary that applies a
-tone count other than the count in use (Section 11) restarts the running
-batch's estimates as a batch start does. A sync symbol adds to the records
-only when its line-valid mask holds every line that is JOINING at its end. On
-such a sync symbol with index k, row i contributes when it is accepted, i is
-effective or joining, and bit k of its record is clear. For tone t with group scale s, each entry (i, j) with
-i != j and i or j in the joining set J of the sync symbol is then updated as
+Every row i keeps a 16-bit record of the Walsh indices it has contributed. All
+records are cleared when a batch starts. A sync symbol adds to the records
+only when its line-valid mask holds every line that is JOINING at its end. Its
+pass restarts the batch's estimates, and takes every record as empty, when its
+tone count differs from that of the batch's last pass that added to the
+records, or when a zero fill (Section 11) has been running at any time since
+that pass started. So every tone in use at the batch's end takes its sums over
+the same sync symbols. On such a sync symbol with index k, row i contributes
+when it is accepted, i is effective or joining, and bit k of its record is
+clear. For tone t with group scale s, each entry (i, j) with i != j and i or j
+in the joining set J of the sync symbol is then updated as
 
 .. code-block:: text
 
@@ -718,31 +721,32 @@ are written back unchanged. After the pass the records of the contributing
 rows take bit k.
 
 The pass completes the batch when, after its record update, every row in the
-sync symbol's effective and joining sets and every line that is JOINING at
-the end of the sync symbol has a complete record, or when it is the 48th pass
-of the batch that can update the records (three Walsh periods). These are the
+sync symbol's effective and joining sets and every line that is JOINING at the
+end of the sync symbol has a complete record, or when it is the 48th pass of
+the batch that can update the records (three Walsh periods). These are the
 passes of well-formed sync symbols that end with some line JOINING, including
 a pass that only clears and a pass whose mask leaves out a JOINING line,
-counted from the batch start or the last restart. The second case bounds
-a batch whose row the impulse gate keeps refusing on some Walsh indices, for
-example when the joiners' pilots make an in-service line's error energy
-alternate by more than the margin. The end of the sync symbol is the one that
-fixes the clear set (Section 7.4), so a line that has left the batch by then
-is not counted. A JOINING line that is not set in the sync symbol's line-valid
-mask is not in its joining set, and the symbol adds to no record, so the line
-keeps the batch running until later sync symbols complete the records or the
-batch reaches its 48th pass. In a completing pass, every entry (i, j) with
-i != j, i or j JOINING at the end of the sync symbol, and a row i whose record
-is not complete is written as zero. A line that becomes ACTIVE therefore holds
-in its row and column only estimates formed from one whole Walsh period of
-this batch, or zero. Entries between two effective lines
-take the tracking step of Section 8.4 with BATCH_SHIFT while a batch runs.
+counted from the batch start. The second case bounds a batch whose row the
+impulse gate keeps refusing on some Walsh indices, for example when the
+joiners' pilots make an in-service line's error energy alternate by more than
+the margin. The end of the sync symbol is the one that fixes the clear set
+(Section 7.4), so a line that has left the batch by then is not counted. A
+JOINING line that is not set in the sync symbol's line-valid mask is not in
+its joining set, and the symbol adds to no record, so the line keeps the batch
+running until later sync symbols complete the records or the batch reaches its
+48th pass. A LEAVE of that line lets the other joiners complete. In a
+completing pass, every entry (i, j) with i != j, i or j JOINING at the end of
+the sync symbol, and a row i whose record is not complete is written as zero.
+This includes the entries of IDLE and FROZEN lines against the joiners. A line
+that becomes ACTIVE therefore holds, against every line that is ACTIVE at the
+end of the batch, only estimates formed over one whole Walsh period of this
+batch, or zero. Entries between two effective lines take the tracking step of
+Section 8.4 with BATCH_SHIFT while a batch runs.
 
 The records and the completion follow the order of sync symbols and batch
 starts. A pass updates the records, and can complete a batch, only when some
-line was still JOINING at the end of its sync symbol. A batch that starts,
-or restarts at a tone count change, while a pass runs finds every record
-empty, and that pass completes no batch.
+line was still JOINING at the end of its sync symbol. A batch that starts
+while a pass runs finds every record empty, and that pass completes no batch.
 A malformed symbol's pass changes no record.
 
 An entry whose i or j is in the pass's clear set is written as zero, which
@@ -1100,9 +1104,8 @@ applies a count at or above the new one, no fill runs, TONE_COUNT_CUR shows
 the count in use before that boundary in the cycle after the access phase,
 and the new count from the second cycle after it.
 
-A boundary that applies a count other than the count in use while a join
-batch runs restarts the batch's estimates (Section 8.7), so every tone in use
-at its end takes one whole Walsh period.
+A join batch whose passes cover different tone counts, or that runs across a
+zero fill, restarts its estimates (Section 8.7).
 
 Software loads the added tones' taps before it raises the count.
 
