@@ -442,6 +442,8 @@ void cwk_core_reset(void) {
   cwk_m.pass_clear = 0;
   cwk_m.pass_completes = 0;
   cwk_m.batch_passes = 0;
+  cwk_m.join_last_tones = 0;
+  cwk_m.join_fill_seen = 0;
   cwk_m.activate_next = 0;
   cwk_m.batch_done = 0;
   cwk_m.fold_set = 0;

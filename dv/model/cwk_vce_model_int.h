@@ -249,6 +249,8 @@ typedef struct {
   uint16_t pass_clear;         /* lines the pending pass zeroes */
   int      pass_completes;     /* the pending pass completes the batch */
   int      batch_passes;       /* record-updating passes of the batch */
+  int      join_last_tones;    /* tones of the last adding pass, 0 if none */
+  int      join_fill_seen;     /* a zero fill ran since that pass started */
   uint16_t activate_next;      /* lines ACTIVE at the next boundary */
   int      batch_done;         /* the batch is ACTIVE at the next boundary */
   int      batch_flag;         /* formed at the last boundary, for STATUS */

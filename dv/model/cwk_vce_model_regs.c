@@ -136,6 +136,7 @@ static void cwk_boundary_pending(void) {
                nothing and leaves the records empty. */
             memset(cwk_m.join_record, 0, sizeof cwk_m.join_record);
             cwk_m.batch_passes = 0;
+            cwk_m.join_last_tones = 0;
             cwk_m.pass_completes = 0;
             batch_before = 1;
           }
@@ -305,6 +306,7 @@ static void cwk_tone_count_write(uint32_t value) {
   if (value > cwk_m.tone_count_use && value != cwk_m.tone_count_cur) {
     cwk_zero_fill(cwk_m.tone_count_use, value);
     cwk_m.fill_unconfirmed = 1;
+    cwk_m.join_fill_seen = 1;
     cwk_m.fill_from = cwk_m.tone_count_use;
     cwk_m.fill_target = value;
     if (cwk_m.tone_count_cur > cwk_m.tone_count_use) {

@@ -280,15 +280,6 @@ static void cwk_start_symbol(const cwk_fields_t *fields) {
   cwk_m.exp_tone = 0;
   cwk_m.exp_group = 0;
   cwk_m.sym_tone_count = (int)cwk_m.tone_count_cur;
-
-  /* A changed tone count restarts the batch's estimates. A pass still
-     running from before completes nothing and leaves the records empty. */
-  if (cwk_m.tone_count_cur != cwk_m.tone_count_use && cwk_m.join_en &&
-      cwk_batch_runs()) {
-    memset(cwk_m.join_record, 0, sizeof cwk_m.join_record);
-    cwk_m.batch_passes = 0;
-    cwk_m.pass_completes = 0;
-  }
   cwk_m.tone_count_use = cwk_m.tone_count_cur;
   cwk_m.sym_sync_log2 = cwk_m.sync_log2;
   cwk_m.sym_feq_en = (int)(cwk_m.ctrl & 1u);

@@ -465,9 +465,8 @@ static int cwk_join_estimate(int sum, int scale, int pilot_shift) {
 /* Modular sums of row i's joining entries, or their estimates when the
    contribution completes the record */
 static void cwk_join_row(const cwk_sym_t *sym, uint32_t *coef, int tone,
-                         int i, int completing) {
+                         int i, int completing, int empty) {
   int scale = sym->scales[tone / CWK_TONES_PER_SCALE];
-  int empty = cwk_m.join_record[i] == 0;
   int r_re;
   int r_im;
   int j;
@@ -558,6 +557,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   uint16_t completing = 0;
   uint16_t partial = 0;
   uint16_t joiners = 0;
+  uint16_t records[CWK_LINES];
   uint16_t bit_k = (uint16_t)(1u << sym->walsh);
   int completes = 0;
   int tone;
@@ -567,6 +567,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   if (image == NULL) {
     return;
   }
+  memcpy(records, cwk_m.join_record, sizeof records);
 
   /* rows of the joining estimator, and whether the batch completes. A line
      JOINING at the end of the sync symbol but left out of its line-valid
@@ -578,9 +579,22 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
     joiners = cwk_joining_now();
     needed = (uint16_t)(rows | joiners);
     recording = (joiners & (uint16_t)~sym->joining) == 0;
+
+    /* A pass that adds to the records takes them as empty when the last
+       adding pass of the batch had another tone count or a zero fill has
+       run since that pass started. */
+    if (recording) {
+      if (cwk_m.join_last_tones != 0 &&
+          (cwk_m.join_last_tones != sym->tone_count || cwk_m.join_fill_seen)) {
+        memset(records, 0, sizeof records);
+      }
+      cwk_m.join_last_tones = sym->tone_count;
+      cwk_m.join_fill_seen = cwk_m.fill_unconfirmed;
+    }
+
     completes = 1;
     for (i = 0; i < cwk_m.num_lines; i++) {
-      uint16_t record = cwk_m.join_record[i];
+      uint16_t record = records[i];
 
       if (recording && (accepted & rows & (1u << i)) && !(record & bit_k)) {
         contributing |= (uint16_t)(1u << i);
@@ -603,7 +617,7 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
     }
 
     for (i = 0; completes && i < cwk_m.num_lines; i++) {
-      uint16_t record = cwk_m.join_record[i];
+      uint16_t record = records[i];
 
       if (contributing & (1u << i)) {
         record |= bit_k;
@@ -623,7 +637,8 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
         cwk_track_row(sym, coef, tone, i);
       }
       if (contributing & (1u << i)) {
-        cwk_join_row(sym, coef, tone, i, (completing >> i) & 1u);
+        cwk_join_row(sym, coef, tone, i, (completing >> i) & 1u,
+                     records[i] == 0);
       }
       if (cwk_m.feq_track_en && (tracked & (1u << i)) &&
           (CWK_OPEN_FEQ_TRACK_NEEDS_FEQ_EN == 0 || (cwk_m.ctrl & 1u))) {
@@ -652,9 +667,8 @@ void cwk_pass_run(cwk_sym_t *sym, uint16_t accepted) {
   }
 
   for (i = 0; i < cwk_m.num_lines; i++) {
-    if (contributing & (1u << i)) {
-      cwk_m.join_record[i] |= bit_k;
-    }
+    cwk_m.join_record[i] =
+        (uint16_t)(records[i] | ((contributing & (1u << i)) ? bit_k : 0u));
   }
   cwk_m.pass_completes = completes;
 }

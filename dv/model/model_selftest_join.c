@@ -925,16 +925,29 @@ static void test_join_partial_outside(void) {
 }
 
 /* ============================================================================
- * A changed tone count restarts the batch
+ * A pass of another tone count, or after a zero fill, restarts the batch
  * ============================================================================ */
 
-/* Four indices are recorded at 16 tones. A sync symbol at 8 tones then
-   restarts the records and its pass sums from zero, and the boundary back
-   at 16 tones restarts them again, so the estimate of every tone comes from
-   one whole period at 16 tones. A completing pass that still runs at a
-   boundary with a changed count completes nothing. */
+/* Seeding rows of the new sets, then one pass of Walsh index sync */
+static void reseed_then_pass(int *sync, const char *what) {
+  int n;
+
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("restart reseeding", join_symbol(16 * (*sync)++ + 4096, 1), 0);
+  }
+  CHECK_EQ(what, join_symbol(16 * (*sync)++, 1), 1);
+}
+
+/* Four indices are recorded at 16 tones. A pass at 8 tones whose mask
+   leaves out line 2 adds nothing and is not the last adding pass, so the
+   next adding pass at 8 tones restarts the records and sums from zero. The
+   first pass at 16 tones after the raise restarts them again, a write of the
+   count in use does not, and a lower count and a raise between two passes
+   at 16 tones restarts them through the zero fill alone. The pass count runs
+   on from the batch start, and a count changed while the completing pass
+   runs does not stop it. */
 static void test_join_tone_count(void) {
-  int sync;
+  int sync = 4;
   int n;
 
   join_setup(1, 0, 16, 1);
@@ -945,63 +958,81 @@ static void test_join_tone_count(void) {
   record_four_indices("count seeding", "count pass");
   CHECK_EQ("count four records", cwk_model_join_record(2), 0xF);
 
-  /* lowered for one sync symbol */
+  /* lowered, with a pass that adds to no record */
   CHECK_EQ("count lower", cwk_model_apb_write(0x010, 8, 0xF), 0);
   join_tones = 8;
-  sync = 4;
-  CHECK_EQ("count low pass", join_symbol(16 * sync, 1), 1);
-  CHECK_EQ("count restarted", cwk_model_join_record(2), 1 << sync);
-  CHECK_EQ("count low passes", cwk_model_batch_passes(), 1);
-  CHECK_EQ("count sum from zero", entry(2, 0, 3, 1, 0), 2 * 250);
+  valid_lines = 0xB;
+  reseed_then_pass(&sync, "count outside pass");
+  CHECK_EQ("count outside records", cwk_model_join_record(2), 0xF);
+  CHECK_EQ("count outside sum kept", entry(2, 0, 3, 1, 0), 4 * 2 * 250);
   finish_pass();
-  sync++;
 
-  /* raised again: the fill, then a boundary that restarts */
+  /* an adding pass at 8 tones restarts */
+  valid_lines = 0xF;
+  reseed_then_pass(&sync, "count low pass");
+  CHECK_EQ("count restarted", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count sum from zero", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count passes run on", cwk_model_batch_passes(), 6);
+  finish_pass();
+  CHECK_EQ("count low pass 2", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count low sums", entry(2, 0, 3, 1, 0), 2 * 2 * 250);
+  finish_pass();
+
+  /* the raise restarts at the next pass, not at the boundary */
   CHECK_EQ("count raise", cwk_model_apb_write(0x010, 16, 0xF), 0);
   cwk_model_zero_fill_done();
   join_tones = 16;
   join_symbol(16 * sync + 1, 0);
-  CHECK_EQ("count raised records", cwk_model_join_record(2), 0);
-  CHECK_EQ("count raised passes", cwk_model_batch_passes(), 0);
-  CHECK_EQ("count still joining", reg_read(0x02C), 0x5A);
+  CHECK_EQ("count raised records kept", cwk_model_join_record(2),
+           (1 << ((sync - 1) & 15)) | (1 << ((sync - 2) & 15)));
+  CHECK_EQ("count raised pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count raised restart", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count raised sum low", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count raised sum high", entry(2, 0, 12, 1, 0), 2 * 250);
+  finish_pass();
 
-  /* a write of the count in use restarts nothing */
-  for (n = 1; n <= 16; n++, sync++) {
-    CHECK_EQ("count pass", join_symbol(16 * sync, 1), 1);
-    if (n == 2) {
-      CHECK_EQ("count same value", cwk_model_apb_write(0x010, 16, 0xF), 0);
-      join_symbol(16 * sync + 1, 0);
-      CHECK_EQ("count same kept", cwk_model_batch_passes(), 2);
-    }
-    CHECK_EQ("count completes", cwk_m.pass_completes, n == 16);
+  /* a write of the count in use fills nothing and restarts nothing */
+  CHECK_EQ("count same value", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count same pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count same kept", entry(2, 0, 12, 1, 0), 2 * 2 * 250);
+  finish_pass();
+
+  /* lowered and raised between two passes at 16 tones: the fill restarts */
+  CHECK_EQ("count lower between", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count raise between", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  cwk_model_zero_fill_done();
+  join_tones = 16;
+  join_symbol(16 * sync + 2, 0);
+  CHECK_EQ("count fill pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count fill restart", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count fill sum", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count passes from start", cwk_model_batch_passes(), 10);
+  finish_pass();
+
+  /* one whole period at 16 tones; the count drops while the last pass runs */
+  for (n = 2; n <= 16; n++) {
+    CHECK_EQ("count period", join_symbol(16 * sync++, 1), 1);
+    CHECK_EQ("count period completes", cwk_m.pass_completes, n == 16);
     if (n < 16) {
       finish_pass();
     }
   }
-
-  /* the completing pass still runs at a lowered boundary */
   CHECK_EQ("count completing estimate", entry(2, 0, 12, 1, 0), -8000);
-  CHECK_EQ("count lower again", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  CHECK_EQ("count lower at the end", cwk_model_apb_write(0x010, 8, 0xF), 0);
   join_tones = 8;
   CHECK_EQ("count pass at boundary", join_symbol(16 * sync + 1, 0), 1);
-  CHECK_EQ("count no completion", cwk_m.pass_completes, 0);
-  CHECK_EQ("count cleared records", cwk_model_join_record(2), 0);
+  CHECK_EQ("count still completes", cwk_m.pass_completes, 1);
   finish_pass();
   join_symbol(16 * sync + 2, 0);
-  CHECK_EQ("count not joined", reg_read(0x02C), 0x5A);
-  CHECK_EQ("count no join done", reg_read(0x040) & 0x20, 0);
-
-  /* one whole period at 8 tones completes it */
-  for (n = 1; n <= 16; n++) {
-    sync++;
-    CHECK_EQ("count low period", join_symbol(16 * sync, 1), 1);
-    CHECK_EQ("count low completes", cwk_m.pass_completes, n == 16);
-    finish_pass();
-  }
-  join_symbol(16 * sync + 1, 0);
   CHECK_EQ("count joined", reg_read(0x02C), 0xAA);
   CHECK_EQ("count join done", reg_read(0x040) & 0x20, 0x20);
-  CHECK_EQ("count estimate", entry(2, 0, 7, 0, 0), -8000);
+  CHECK_EQ("count estimate low", entry(2, 0, 3, 0, 0), -8000);
+  CHECK_EQ("count estimate high", entry(2, 0, 12, 0, 0), -8000);
+  CHECK_EQ("count estimate 3,1", entry(3, 1, 9, 0, 0), -960);
+  CHECK_EQ("count passes", cwk_model_batch_passes(), 25);
   CHECK_EQ("count model errors", cwk_model_error_count(), 0);
 }
 
