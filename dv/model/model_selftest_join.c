@@ -719,6 +719,324 @@ static void test_batch_bound_restart(void) {
 }
 
 /* ============================================================================
+ * Records only on sync symbols whose mask holds every joiner
+ * ============================================================================ */
+
+#define OLD_PART 8000
+
+static void entry_set(int i, int j, int tone, int re, int im) {
+  svBitVecVal word[4];
+  int address = tone * cwk_m.coef_stride + cwk_m.pair_word[i][j];
+
+  cwk_model_ram_read(0, address, word);
+  set_sample(word, i % 4, re, im);
+  cwk_model_ram_write(0, address, word);
+}
+
+/* Words from before the batch in the rows and columns of lines */
+static void old_words(unsigned lines) {
+  int tone;
+  int i;
+  int j;
+
+  for (tone = 0; tone < join_tones; tone++) {
+    for (i = 0; i < JOIN_LINES; i++) {
+      for (j = 0; j < JOIN_LINES; j++) {
+        if (i != j && ((lines >> i) & 1u || (lines >> j) & 1u)) {
+          entry_set(i, j, tone, OLD_PART - 7 * tone - i, -OLD_PART + 5 * j);
+        }
+      }
+    }
+  }
+}
+
+/* Entries of rows and columns of lines in image E+1 that are not zero */
+static int joiner_entries_left(unsigned lines) {
+  int left = 0;
+  int tone;
+  int i;
+  int j;
+
+  for (tone = 0; tone < join_tones; tone++) {
+    for (i = 0; i < JOIN_LINES; i++) {
+      for (j = 0; j < JOIN_LINES; j++) {
+        if (i != j && ((lines >> i) & 1u || (lines >> j) & 1u)) {
+          left += entry(i, j, tone, 1, 0) != 0 || entry(i, j, tone, 1, 1) != 0;
+        }
+      }
+    }
+  }
+  return left;
+}
+
+/* Line 3 is left out of the mask of the first five sync symbols of its
+   batch with line 2. Their passes count, but add to no record and leave the
+   old words of line 3's column, so the records start empty on the first
+   sync symbol that holds both joiners and every estimate is formed from
+   zero. */
+static void test_join_late_joiner(void) {
+  int sync = 0;
+  int line;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[2][0] = 250;
+  pattern[3][1] = 30;
+  old_words(0xC);
+  CHECK_EQ("late rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("late join", command(OP_JOIN, 0xC), 0);
+
+  valid_lines = 0x7;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("late seeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= 2; n++, sync++) {
+    CHECK_EQ("late pass outside", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("late passes counted", cwk_model_batch_passes(), n);
+    for (line = 0; line < JOIN_LINES; line++) {
+      CHECK_EQ("late no record", cwk_model_join_record(line), 0);
+    }
+    CHECK_EQ("late old column", entry(0, 3, 5, 1, 0), OLD_PART - 35);
+    CHECK_EQ("late old row 2", entry(2, 0, 5, 1, 1), -OLD_PART);
+    CHECK_EQ("late no completion", cwk_m.pass_completes, 0);
+    finish_pass();
+  }
+
+  /* both joiners in the mask: new sets, three seeding rows, one period */
+  valid_lines = 0xF;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("late reseeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= 16; n++, sync++) {
+    CHECK_EQ("late pass", join_symbol(16 * sync, 1), 1);
+    if (n == 1) {
+      CHECK_EQ("late first sum from zero", entry(0, 3, 5, 1, 0),
+               2 * 5 * cwk_walsh(3, sync & 15) * cwk_walsh(3, sync & 15));
+      CHECK_EQ("late first record", cwk_model_join_record(0), 1 << (sync & 15));
+    }
+    CHECK_EQ("late completes", cwk_m.pass_completes, n == 16);
+    finish_pass();
+  }
+  CHECK_EQ("late count", cwk_model_batch_passes(), 18);
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("late joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("late join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("late estimate 0,3", entry(0, 3, 5, 0, 0), -160);
+  CHECK_EQ("late estimate 0,3 im", entry(0, 3, 5, 0, 1), 0);
+  CHECK_EQ("late estimate 2,0", entry(2, 0, 0, 0, 0), -8000);
+  CHECK_EQ("late estimate 3,1", entry(3, 1, 9, 0, 0), -960);
+  CHECK_EQ("late estimate 1,3", entry(1, 3, 9, 0, 0) | entry(1, 3, 9, 0, 1), 0);
+  CHECK_EQ("late estimate 2,3", entry(2, 3, 2, 0, 0) | entry(3, 2, 2, 0, 1), 0);
+  CHECK_EQ("late model errors", cwk_model_error_count(), 0);
+}
+
+/* Line 3 joins beside lines 0 to 2 and is outside every mask, so no sync
+   symbol records and the 48th pass completes the batch. It writes zero to
+   every entry of line 3's row and column, which held old words. */
+static void test_join_never_in_mask(void) {
+  int kept_01;
+  int sync = 0;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[3][1] = 30;
+  old_words(0x8);
+  entry_set(0, 1, 4, 123, -45);
+  kept_01 = entry(0, 1, 4, 0, 0);
+  CHECK_EQ("never rejoin", command(OP_REJOIN, 0x7), 0);
+  CHECK_EQ("never join", command(OP_JOIN, 0x8), 0);
+  valid_lines = 0x7;
+  for (n = 0; n < 3; n++, sync++) {
+    CHECK_EQ("never seeding", join_symbol(16 * sync, 1), 0);
+  }
+  for (n = 1; n <= BOUND_PASSES; n++, sync++) {
+    CHECK_EQ("never pass", join_symbol(16 * sync, 1), 1);
+    CHECK_EQ("never count", cwk_model_batch_passes(), n);
+    CHECK_EQ("never record", cwk_model_join_record(0) | cwk_model_join_record(3), 0);
+    CHECK_EQ("never completes", cwk_m.pass_completes, n == BOUND_PASSES);
+    if (n == BOUND_PASSES - 1) {
+      CHECK_EQ("never old words kept", joiner_entries_left(0x8), 6 * join_tones);
+    }
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("never zeroed", joiner_entries_left(0x8), 0);
+      CHECK_EQ("never others kept", entry(0, 1, 4, 1, 0), kept_01);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("never joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("never join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("never effective", cwk_model_effective(), 0x7);
+  CHECK_EQ("never model errors", cwk_model_error_count(), 0);
+}
+
+/* Lines 2 and 3 record four indices, then line 2 leaves and the mask of
+   every later sync symbol holds lines 0 and 1 only. The pass that clears
+   line 2 and the later passes count, and the 48th completes the batch with
+   zero in every entry of line 3's row and column, where rows 0, 1 and 3
+   held partial sums. */
+static void test_join_partial_outside(void) {
+  int sync;
+  int passes;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[0][3] = 5;
+  pattern[1][3] = -9;
+  pattern[2][0] = 40;
+  pattern[3][1] = 30;
+  CHECK_EQ("partial rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("partial join", command(OP_JOIN, 0xC), 0);
+  record_four_indices("partial seeding", "partial pass");
+  CHECK_EQ("partial record 3", cwk_model_join_record(3), 0xF);
+  CHECK_EQ("partial sum 0,3", entry(0, 3, 1, 0, 0), 4 * 2 * 5);
+  CHECK_EQ("partial sum 3,1", entry(3, 1, 1, 0, 0), 4 * 2 * 30);
+
+  CHECK_EQ("partial leave 2", command(OP_LEAVE, 0x4), 0);
+  valid_lines = 0x3;
+  sync = 4;
+  CHECK_EQ("partial clear pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("partial clear counted", cwk_model_batch_passes(), 5);
+  CHECK_EQ("partial records kept", cwk_model_join_record(0), 0xF);
+  CHECK_EQ("partial sum kept", entry(0, 3, 1, 1, 0), 4 * 2 * 5);
+  finish_pass();
+  for (n = 0; n < 2; n++) {
+    CHECK_EQ("partial reseeding", join_symbol(16 * sync++, 1), 0);
+  }
+  passes = cwk_model_batch_passes();
+  for (n = passes + 1; n <= BOUND_PASSES; n++) {
+    CHECK_EQ("partial outside pass", join_symbol(16 * sync++, 1), 1);
+    CHECK_EQ("partial outside count", cwk_model_batch_passes(), n);
+    CHECK_EQ("partial no record", cwk_model_join_record(1), 0xF);
+    if (n == BOUND_PASSES) {
+      CHECK_EQ("partial zeroed", joiner_entries_left(0x8), 0);
+      CHECK_EQ("partial cleared leaver", joiner_entries_left(0x4), 0);
+    } else {
+      CHECK_EQ("partial sum held", entry(1, 3, 1, 1, 0), -4 * 2 * 9);
+    }
+    finish_pass();
+  }
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("partial joined", reg_read(0x02C), 0x8A);
+  CHECK_EQ("partial join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("partial model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
+ * A pass of another tone count, or after a zero fill, restarts the batch
+ * ============================================================================ */
+
+/* Seeding rows of the new sets, then one pass of Walsh index sync */
+static void reseed_then_pass(int *sync, const char *what) {
+  int n;
+
+  for (n = 0; n < 3; n++) {
+    CHECK_EQ("restart reseeding", join_symbol(16 * (*sync)++ + 4096, 1), 0);
+  }
+  CHECK_EQ(what, join_symbol(16 * (*sync)++, 1), 1);
+}
+
+/* Four indices are recorded at 16 tones. A pass at 8 tones whose mask
+   leaves out line 2 adds nothing and is not the last adding pass, so the
+   next adding pass at 8 tones restarts the records and sums from zero. The
+   first pass at 16 tones after the raise restarts them again, a write of the
+   count in use does not, and a lower count and a raise between two passes
+   at 16 tones restarts them through the zero fill alone. The pass count runs
+   on from the batch start, and a count changed while the completing pass
+   runs does not stop it. */
+static void test_join_tone_count(void) {
+  int sync = 4;
+  int n;
+
+  join_setup(1, 0, 16, 1);
+  pattern[2][0] = 250;
+  pattern[3][1] = 30;
+  CHECK_EQ("count rejoin", command(OP_REJOIN, 0x3), 0);
+  CHECK_EQ("count join", command(OP_JOIN, 0xC), 0);
+  record_four_indices("count seeding", "count pass");
+  CHECK_EQ("count four records", cwk_model_join_record(2), 0xF);
+
+  /* lowered, with a pass that adds to no record */
+  CHECK_EQ("count lower", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  valid_lines = 0xB;
+  reseed_then_pass(&sync, "count outside pass");
+  CHECK_EQ("count outside records", cwk_model_join_record(2), 0xF);
+  CHECK_EQ("count outside sum kept", entry(2, 0, 3, 1, 0), 4 * 2 * 250);
+  finish_pass();
+
+  /* an adding pass at 8 tones restarts */
+  valid_lines = 0xF;
+  reseed_then_pass(&sync, "count low pass");
+  CHECK_EQ("count restarted", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count sum from zero", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count passes run on", cwk_model_batch_passes(), 6);
+  finish_pass();
+  CHECK_EQ("count low pass 2", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count low sums", entry(2, 0, 3, 1, 0), 2 * 2 * 250);
+  finish_pass();
+
+  /* the raise restarts at the next pass, not at the boundary */
+  CHECK_EQ("count raise", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  cwk_model_zero_fill_done();
+  join_tones = 16;
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count raised records kept", cwk_model_join_record(2),
+           (1 << ((sync - 1) & 15)) | (1 << ((sync - 2) & 15)));
+  CHECK_EQ("count raised pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count raised restart", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count raised sum low", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count raised sum high", entry(2, 0, 12, 1, 0), 2 * 250);
+  finish_pass();
+
+  /* a write of the count in use fills nothing and restarts nothing */
+  CHECK_EQ("count same value", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count same pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count same kept", entry(2, 0, 12, 1, 0), 2 * 2 * 250);
+  finish_pass();
+
+  /* lowered and raised between two passes at 16 tones: the fill restarts */
+  CHECK_EQ("count lower between", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  join_symbol(16 * sync + 1, 0);
+  CHECK_EQ("count raise between", cwk_model_apb_write(0x010, 16, 0xF), 0);
+  cwk_model_zero_fill_done();
+  join_tones = 16;
+  join_symbol(16 * sync + 2, 0);
+  CHECK_EQ("count fill pass", join_symbol(16 * sync++, 1), 1);
+  CHECK_EQ("count fill restart", cwk_model_join_record(2), 1 << ((sync - 1) & 15));
+  CHECK_EQ("count fill sum", entry(2, 0, 3, 1, 0), 2 * 250);
+  CHECK_EQ("count passes from start", cwk_model_batch_passes(), 10);
+  finish_pass();
+
+  /* one whole period at 16 tones; the count drops while the last pass runs */
+  for (n = 2; n <= 16; n++) {
+    CHECK_EQ("count period", join_symbol(16 * sync++, 1), 1);
+    CHECK_EQ("count period completes", cwk_m.pass_completes, n == 16);
+    if (n < 16) {
+      finish_pass();
+    }
+  }
+  CHECK_EQ("count completing estimate", entry(2, 0, 12, 1, 0), -8000);
+  CHECK_EQ("count lower at the end", cwk_model_apb_write(0x010, 8, 0xF), 0);
+  join_tones = 8;
+  CHECK_EQ("count pass at boundary", join_symbol(16 * sync + 1, 0), 1);
+  CHECK_EQ("count still completes", cwk_m.pass_completes, 1);
+  finish_pass();
+  join_symbol(16 * sync + 2, 0);
+  CHECK_EQ("count joined", reg_read(0x02C), 0xAA);
+  CHECK_EQ("count join done", reg_read(0x040) & 0x20, 0x20);
+  CHECK_EQ("count estimate low", entry(2, 0, 3, 0, 0), -8000);
+  CHECK_EQ("count estimate high", entry(2, 0, 12, 0, 0), -8000);
+  CHECK_EQ("count estimate 3,1", entry(3, 1, 9, 0, 0), -960);
+  CHECK_EQ("count passes", cwk_model_batch_passes(), 25);
+  CHECK_EQ("count model errors", cwk_model_error_count(), 0);
+}
+
+/* ============================================================================
  * Block reset drops the clear set, the records and pending activations
  * ============================================================================ */
 
@@ -864,6 +1182,10 @@ void test_join(void) {
   test_join_minimal();
   test_batch_bound();
   test_batch_bound_restart();
+  test_join_late_joiner();
+  test_join_never_in_mask();
+  test_join_partial_outside();
+  test_join_tone_count();
   test_join_reset();
   test_feq_track(1);
   test_feq_track(0);

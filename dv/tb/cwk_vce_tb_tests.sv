@@ -576,6 +576,7 @@ module cwk_vce_tb_tests;
   `include "cwk_vce_tb_tests_hostpass.svh"
   `include "cwk_vce_tb_tests_rules.svh"
   `include "cwk_vce_tb_tests_count.svh"
+  `include "cwk_vce_tb_tests_joinmask.svh"
 
   // ==========================================================================
   // Dispatch
@@ -664,6 +665,7 @@ module cwk_vce_tb_tests;
         if (!found) dispatch_hostpass(name, found);
         if (!found) dispatch_rules(name, found);
         if (!found) dispatch_count(name, found);
+        if (!found) dispatch_joinmask(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
