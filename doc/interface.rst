@@ -288,8 +288,8 @@ in error when any of these holds:
 Tones complete before the first error are cancelled normally. From the first
 error to the end of the symbol, the beats of the tone in progress and all later
 beats leave with their ingress data unchanged and the bypass flag set. The
-symbol is counted once as malformed, raises the MALFORMED event and never
-starts an update pass.
+symbol is counted once as malformed, raises the MALFORMED event and starts
+no update pass other than a clearing one (Section 7.4).
 
 A symbol ends at a beat with TLAST, or just before a beat of tone 0 and group 0
 whose symbol index differs from the current symbol's, which then starts the
@@ -717,7 +717,8 @@ where S and S' are read as 16-bit two's complement parts and r_i is the
 stored error, without the tracking clip. When the contribution completes the
 row's record (all 16 bits set), the slot is written with C, the estimate.
 Otherwise it is written with S'. Entries of a row that does not contribute
-are written back unchanged. After the pass the records of the contributing
+are written back unchanged, apart from the zeros of a completing pass below.
+After the pass the records of the contributing
 rows take bit k.
 
 The pass completes the batch when, after its record update, every row in the
@@ -988,27 +989,26 @@ symbol, overrun or not, and a malformed sync symbol leaves it unchanged.
 
 Software writes HOST_ADDR and, for a write, HOST_WDATA0 to HOST_WDATA3, then
 writes HOST_CMD. HOST_STATUS shows busy until the access completes, then done,
-which stays set until the next HOST_CMD. A read's data is then in
-HOST_RDATA0 to HOST_RDATA3, and a write leaves them unchanged. Completion also
-raises HOST_DONE. HOST_CMD takes its address and data from HOST_ADDR and
-HOST_WDATA0 to HOST_WDATA3 as they are at its access phase, so software may set
-up the next access while one is busy. An address is outside the RAM at or
-above MAX_TONES x S words for the coefficient RAM and MAX_TONES x 8 words for
-the tap RAM. A host write to a coefficient word of a tone that is in flight, or
+which stays set until the next HOST_CMD. A read's data is then in HOST_RDATA0
+to HOST_RDATA3, and a write leaves them unchanged. Completion also raises
+HOST_DONE. HOST_CMD takes its address and data from HOST_ADDR and HOST_WDATA0
+to HOST_WDATA3 as they are at its access phase, so software may set up the
+next access while one is busy. An address is outside the RAM at or above
+MAX_TONES x S words for the coefficient RAM and MAX_TONES x 8 words for the
+tap RAM. A host write to a coefficient word of a tone that is in flight, or
 that the running pass has read and not yet committed, waits until the tone
 leaves flight and its commit ends, so the host value is the one that stays.
 The write also waits while the pass requests a read of a coefficient word of
 its tone, and in the cycle after such a request, because a tone counts as read
-only from the cycle after its first read is granted. While a host write is
-busy no host read takes a slot, so the request waits only for the canceller's
-reads, which take at most W consecutive cycles (Section 5.3), and this hold
-lasts at most W + 1 cycles at a time. A host write to a tap word of region 0
-likewise waits while its tone is in flight or has a pending commit, and, with
-FEQ tracking, while a pass runs that has not yet committed the tone and the
-tone lies less than three tones past the last tone whose first coefficient
-read the pass has been granted. The pass reads a tone's taps at most two tones
-ahead of its coefficient words, so this window holds every tone whose taps it
-has read.
+only from the cycle after its first read is granted. A pass read request waits
+only for the canceller's reads, which take at most W consecutive cycles
+(Section 5.3), so this hold lasts at most W + 1 cycles at a time. A host
+write to a tap word of region 0 likewise waits while its tone is in flight or
+has a pending commit, and, with FEQ tracking, while a pass runs that has not
+yet committed the tone and the tone lies less than three tones past the last
+tone whose first coefficient read the pass has been granted. The pass reads a
+tone's taps at most two tones ahead of its coefficient words, so this window
+holds every tone whose taps it has read.
 
 A host coefficient write also gives way to every write of a zero fill (Section
 11), which writes W words for each added tone, so it can wait for up to
@@ -1051,6 +1051,7 @@ word or resource is given in the table below.
    Commit pending and first beat of the same tone                 The beat waits at the port until the commit ends
    Commit requested for an accepted first beat not yet checked    The beat passes, the commit waits for the tone
    Error buffer write and host tap write in one cycle             The error write goes first
+   Pass read request and host read on one port in a cycle         The pass read goes first, the host read waits
    HOST_CMD while an access is busy                               Refused with PSLVERR
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
