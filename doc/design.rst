@@ -198,7 +198,11 @@ the ingress, all three from registers updated together.
 ---------------
 
 A host access is presented by the register unit as a request pulse with its
-fields held until ``store_reg_host_done``. Reads take a free read slot. A
+fields held until ``store_reg_host_done``. A read takes a slot only in a cycle
+in which neither the canceller (the ingress on the tap port) reads nor the
+updater requests a read on that port. The store gives the updater's read
+request the slot in every cycle that the canceller leaves, and the host's read
+go sees the request flop, so the read address select keeps its two levels. A
 coefficient write waits while its tone is in flight, has a pending commit, or
 has been read and not yet committed by the running pass. It also waits while
 the updater requests a read of the tone and in the cycle after the request,
@@ -208,8 +212,8 @@ before the pass reads the old word. A tap write waits for the error former's
 writes and, with FEQ tracking, for tones from ``upd_store_commit_below`` to
 three past ``upd_store_read_below``. The block-level checkers
 ``a_progress_host`` and ``a_progress_host_latency`` hold every access to these
-holds and to its fixed latency, and ``host_bmc`` checks the same at 2 lines and
-4 tones to depth 42.
+holds and to its fixed latency, and ``host_bmc`` checks the same at 2 lines
+and 4 tones to depth 42.
 
 3.4 Zero Fill
 -------------
@@ -293,21 +297,28 @@ With the joining estimator built in, ``cwk_vce_upd_join`` holds the row
 records and a count of the passes that can update them, which are the passes
 of well-formed verdicts with a line in ``batch_lines``. The verdict carries
 the lines that were JOINING at the end of the sync symbol in that field, taken
-by the monitor at the same instant as the clear set. ``lc_upd_batch_start``
-clears the records and the count, and takes precedence over a pass setup in
-the same cycle. Both are updated in the first cycle of the pass. The batch
+by the monitor at the same instant as the clear set. A pass adds to the
+records only when ``batch_lines`` lies inside the symbol's joining set, that
+is, when the line-valid mask held every JOINING line. Such an adding pass
+takes the records as empty when its tone count differs from that of the
+batch's last adding pass, or when ``store_upd_fill_busy`` has been high since
+that pass's setup, so the sums of every tone in use cover the same sync
+symbols. ``lc_upd_batch_start`` clears the records, the count and the last
+adding pass, and takes precedence over a pass setup in the same cycle. The
+records and the count are updated in the first cycle of the pass. The batch
 completes when every effective or joining row and every row of
 ``batch_lines`` has a full record after that update, or when the pass is the
-48th one counted since the batch start. The count holds
-at 48, so a later pass without a batch start completes nothing by this rule.
-The completion and the rows to zero are registered two cycles into the pass,
-before the first coefficient word returns. A completing pass zeroes the joining
-entries of every row whose record is still incomplete, when the row is
-effective or joining or its record is not empty, and the zero takes precedence
-over the row's own contribution in that pass. ``upd_lc_batch_done`` comes with
-the done pulse and stays low when a batch start arrived between the verdict
-and the end of the pass. The updater checker counts the same passes from the
-verdicts and asserts that no batch runs more than 48 of them.
+48th one counted since the batch start. The count holds at 48, so a later
+pass without a batch start completes nothing by this rule. The completion and
+the rows to zero are registered two cycles into the pass, before the first
+coefficient word returns. A completing pass zeroes every entry whose row has
+an incomplete record and whose row or column is in ``batch_lines``, and the
+zero takes precedence over the row's own contribution in that pass.
+``upd_lc_batch_done`` comes with the done pulse and stays low when a batch
+start arrived between the verdict and the end of the pass. The updater checker
+keeps its own records from the verdicts with the same rules, asserts that no
+batch runs more than 48 counted passes, and asserts that a completing pass
+leaves zero in every entry of a short row against a JOINING line.
 
 ``mon_lc_counts_final`` is high when the monitor has processed the symbol-end
 marker of every symbol that has started. A line's ``mon_lc_collapse`` pulse

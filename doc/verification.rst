@@ -212,6 +212,12 @@ checks every egress beat in every test.
    host_read_loop_pass     HOST_CMD reads back to back for 12 symbols of a source that never pauses
                            while a pass runs, host data, outputs and RAM images against the model
    host_read_loop_full     The same at 2,048 tones and full load until the pass ends, its length
+                           within 8 symbols
+   host_read_loop_256      HOST_CMD, HOST_STATUS and HOST_RDATA0 loops from a sync symbol's first beat
+                           at 256 tones and full load, the pass within 8 symbols, read data against
+                           the model's RAM image
+   host_read_loop_256_tap  The same loop on a tap RAM word
+   host_write_loop_256     The same with host writes, every word checked at the RAM write port
    host_write_long_fill    A host write behind a zero fill of 17,760 words, written after the fill
    tone_count_lower_raise  TONE_COUNT lowered from the 16 in use to 8 and raised to 12 with no boundary
                            between: no zero fill, STATUS bit 0 low, tones 8 to 11 keep their coefficients
@@ -225,6 +231,14 @@ checks every egress beat in every test.
                            meets the commit of tone 0, latency of every tone (limit 96)
    latency_cut_symbol      A symbol cut short without TLAST after tone 4 or 5, the next one at once with
                            beats 1 to 3 back to back, at +17/+35/+52 and at the limits (limit 96)
+   join_mask_partial       Two joiners, one leaves after four accepted indices and the other stays
+                           outside the line-valid mask until the 48th pass, its row and column zero
+   join_mask_late          A joiner outside the mask for the batch's first five sync symbols over old
+                           RAM words, both joiners' entries estimates that cancel their couplings
+   join_mask_never         A joiner outside every mask of its batch over old RAM words, all its entries
+                           zero after the 48th pass
+   tone_count_batch        TONE_COUNT lowered to 4 for one sync symbol of a batch and raised to 8, the
+                           joiners' entries on tones 4 to 7 as good as on tones 0 to 3
    ======================  ================================================================================
 
 The channel tests (track_perturbed, mask_converged, robust and the join
@@ -414,15 +428,18 @@ with a pending commit, its tone read and not yet committed, the pass
 requesting a read of its tone and the cycle after, and for a region 0 tap
 write with FEQ tracking the window of tones the pass may have read. No slack
 cycle is allowed. The access must then complete exactly 1 cycle (write) or 4
-cycles (read) after its slot. The pass's coefficient read request must be
-granted in every cycle that neither the canceller nor a host read takes, and
-may wait at most W cycles after the request or after the last host read slot.
-A host read loop can hold it for longer (host_read_loop_pass), so no bound
-holds for the whole wait. The top-level tests assert the same properties
-(``a_progress_host``, ``a_progress_host_latency``, ``a_pass_read_free_slot``,
+cycles (read) after its slot. The pass's read requests on both ports must be
+granted in every cycle that the canceller (the ingress on the tap port) leaves,
+and a coefficient read request may wait at most W cycles. A host read takes a
+slot only in a cycle without a canceller read or a pass read request. The
+top-level tests assert the same properties (``a_progress_host``,
+``a_progress_host_latency``, ``a_pass_read_free_slot``,
+``a_pass_tap_read_free_slot``, ``a_host_read_behind_pass``,
 ``a_progress_host_pass_read``), and a watchdog catches a host access that
 never ends: at most MAX_TONES x W zero-fill writes ahead of it and 16,384
-other cycles. host_bmc passed to depth 42 in 98 seconds
+other cycles, not counting the cycles of a read while a pass runs, which
+Section 5.3 of the interface specification lets it wait for. host_bmc passed
+to depth 42 in 96 seconds of processor time
 (``make -f formal/top/formal.mk formal-top-host_bmc``). The deliberate test
 fault of the store that also holds a coefficient write for the whole pass,
 applied to a copy outside the product, failed the earlier form of host_bmc at
