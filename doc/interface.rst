@@ -1096,9 +1096,11 @@ that has not yet committed it, so every tone of every symbol reads coefficient
 words of one epoch.
 
 The count in use that decides the fill and gives its first tone is taken in the
-cycle after the access phase. When the count TONE_COUNT_CUR showed in the
-access phase is above that count in use, it is taken one cycle later instead,
-after a boundary in the cycle after the access phase. A write of the count
+cycle after the access phase, after a boundary in that cycle, so a write that
+raises the count over a lower count applied by that boundary starts a fill.
+When the count TONE_COUNT_CUR showed in the access phase is above that count
+in use, it is taken one cycle later instead, after a boundary in the cycle
+after the access phase. A write of the count
 that TONE_COUNT_CUR shows in its access phase starts no fill and is offered
 from the cycle after its access phase. For any other count, if that boundary
 applies a count at or above the new one, no fill runs, TONE_COUNT_CUR shows
