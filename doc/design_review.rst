@@ -25,8 +25,10 @@ Cases D1 to D7 were found by tests at the block's ports, judged against the
 requirements and the specification. Cases V1 to V9 come from the review of
 the rules that D1 to D6 changed (the port hold of first beats, the tone count,
 the fold start and the batch completion), by a reviewer who had only the
-requirements and the plan. Those marked none were found after the layout of
-the mended design and are in the known-issues list.
+requirements and the plan. Cases W1 to W9 come from the same kind of review
+of the rules that mended V1, V2, V5 and V6, and case W3 was then confirmed by
+a test at the ports. Those whose fix reads none are in the known-issues list
+or are stated by the specification as the block's behaviour.
 
 .. table:: Review findings
 
@@ -139,23 +141,24 @@ the mended design and are in the known-issues list.
                      pause inside a tone, a host write to words at or above W, a   allows, and Sections 5.1, 5.3, 9.3 and 9.6 name them          host_read_write_pass and host_write_long_fill; formal task
                      pass read behind a host read, a host write behind a long                                                                    host_bmc
                      zero fill
-   V1     Serious    A joiner whose line-valid bit is clear on the first sync      None in this change. Known issue join-late-joiner             None
-                     symbols of its batch starts its column from a record that
-                     other rows already hold, so its entries begin from stale RAM
+   V1     Serious    A joiner whose line-valid bit is clear on the first sync      A sync symbol adds to the records only when its line-valid    Top-level test join_mask_late; updater unit test batch
+                     symbols of its batch starts its column from a record that     mask holds every JOINING line, so every sum starts from zero  variants; updater checker a_join_short_zeroed
+                     other rows already hold, so its entries begin from stale RAM  over the same sync symbols
                      and miss a Walsh index
-   V2     Serious    A joiner outside the line-valid mask for the whole batch is   None in this change. Known issue join-bound-stale-row         None
-                     made ACTIVE at the 48th pass with its row and column as they
-                     were in RAM
+   V2     Serious    A joiner outside the line-valid mask for the whole batch is   A completing pass zeroes every entry against a JOINING line   Top-level tests join_mask_never and join_mask_partial;
+                     made ACTIVE at the 48th pass with its row and column as they  whose row record is not complete, also in rows that took no   updater unit test; assertion a_join_short_zeroed
+                     were in RAM                                                   part in the batch
    V3     Serious    A beat that cuts a symbol short inside a tone is accepted     None in this change. Known issue latency-cut-inside-tone      None
                      before the port can see it, and its tone can wait for a
                      commit of tone 0 inside the block
    V4     Minor      A commit request in the cycle a first beat of its tone is     Does not hold: the commit hold is driven by the handshake     Formal progress tasks; top-level test latency_commit_meet
                      accepted could make the beat wait inside for the commit       itself in that cycle. The design description says so
-   V5     Serious    With the host ahead of the update pass on the coefficient     None in the RTL (known issue host-read-starves-pass).         Top-level tests host_read_loop_pass and host_read_loop_full
-                     read port, a loop of host reads takes every free slot and     Section 5.3 states the starvation, and the pass-read          (9.97 symbols); formal task host_bmc
-                     holds a pass past 8 symbols                                   assertions check exactly what the priorities allow
-   V6     Serious    A TONE_COUNT lowered and raised while a join batch runs       None in this change. Known issue tone-count-during-batch      None
-                     zero-fills the upper tones' partial sums, which then
+   V5     Serious    With the host ahead of the update pass on the coefficient     The update pass ranks ahead of host reads on both read        Top-level tests host_read_loop_256 (6.01 symbols),
+                     read port, a loop of host reads takes every free slot and     ports, and a host read waits for the pass                     host_read_loop_256_tap, host_write_loop_256 and
+                     holds a pass past 8 symbols                                                                                                 host_read_loop_full (5.98 symbols); coefficient store unit
+                                                                                                                                                 test; formal task host_bmc
+   V6     Serious    A TONE_COUNT lowered and raised while a join batch runs       An adding pass of another tone count than the batch's last    Top-level test tone_count_batch; updater unit test with
+                     zero-fills the upper tones' partial sums, which then          one, or after a zero fill, restarts the estimates             random tone counts and fills
                      complete from part of the Walsh period
    V7     Minor      A batch whose sync symbols start no pass, because the         None in this change. Known issue join-bound-no-pass           None
                      joining set changes on every one, never reaches its 48-pass
@@ -165,6 +168,29 @@ the mended design and are in the known-issues list.
    V9     Minor      Whether a tone added by a raised count ends at zero or with   Does not hold: the fill waits for every tone the running      None (read from the RTL)
                      a pass's update depends on slot timing                        pass has not yet committed, so an added tone ends at zero.
                                                                                    Section 11 states it
+   W1     Serious    A restart of the estimates at the boundary that changes the   The restart is decided at each adding pass, in pass order,    Updater unit test with random tone counts and fills;
+                     tone count misses a pass whose verdict is still on its way,   against the tone count of the batch's last adding pass and    top-level test tone_count_batch
+                     which then adds its index to records of another tone count    any zero fill since
+   W2     Minor      A joiner's row keeps summing against a line that left the     None. Section 8.7 states what a line that becomes ACTIVE      None
+                     batch, and REJOIN of that line would apply the partial sum    holds against the lines ACTIVE at the batch's end, and
+                                                                                   REJOIN takes the RAM words by rule (Section 7.2)
+   W3     Serious    A TONE_COUNT raise whose access phase lies in the cycle       The fill is decided against the count in use after a          Top-level test tone_count_dip, the access phase swept from 3
+                     before a boundary that applies a lower count runs no zero     boundary in the cycle after the access phase                  cycles before to 2 after the boundary, minimal and default
+                     fill, so a line cleared by that symbol's pass keeps old                                                                     builds
+                     words on the upper tones and becomes ACTIVE with them
+   W4     Serious    A joiner whose line-valid bit changes on every sync symbol    None. The restart keeps the 48-pass count from the batch      None
+                     keeps its batch running without a pass, and tracking stops    start. Known issue join-bound-no-pass
+   W5     Minor      A boundary that both activates a completed batch and applies  None needed once the restart is decided per pass: the         None (text only)
+                     a changed tone count had no stated order                      completing pass decides the batch
+   W6     Minor      The completion zero also clears the entries of FROZEN and     Section 8.7 states it. A REJOIN then starts those entries     Top-level tests join_collapse, join_refusals and
+                     IDLE lines against the joiners, against "coefficients kept"   from zero                                                     join_clear_incomplete against the model
+   W7     Minor      A host read can now wait for a whole pass, and the            Sections 5.3, 9.6 and 10 state the wait. The host watchdog    Top-level test host_read_loop_full (860,212-cycle wait);
+                     specification, plan and watchdog still described the old      leaves out a read's cycles while a pass runs                  formal task host_bmc
+                     order
+   W8     Minor      One joiner left out of every mask holds every joiner of its   Section 8.7 names LEAVE of that line as the remedy            None (text only)
+                     batch until the 48th pass
+   W9     Minor      Section 6 said a malformed symbol never starts a pass, while  Section 6 names the clearing pass                             None (text only)
+                     Section 7.4 lets it start a clearing pass
    =====  =========  ============================================================  ============================================================  ============================================================
 
 2 Rules from the Second Review
