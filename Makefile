@@ -157,15 +157,20 @@ $(TB_DIR)/vl_%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES) $(MODEL_LIB)
 # Top-level tests
 # ============================================================================
 # Each line of the test list names a test, a build, a simulator and a seed,
-# followed by optional plusargs. A log ends with the exit status. A Verilator
-# run also writes its coverage file.
+# followed by optional plusargs. A run at a seed that the list does not name
+# takes the plusargs of the test's first line for that build and simulator.
+# A log ends with the exit status. A Verilator run also writes its coverage
+# file.
 TEST_IDS := $(shell awk '!/^\#/ && NF >= 4 {print $$1 "." $$2 "." $$3 "." $$4}' $(TEST_LIST))
 TEST_LOGS := $(TEST_IDS:%=$(LOG_DIR)/%.log)
 TEST_TIMEOUT := 600
 
 field = $(word $(2),$(subst ., ,$(1)))
 test_prereq = $(if $(filter verilator,$(call field,$(1),3)),$(TB_DIR)/vl_$(call field,$(1),2)/Vtb,$(RTL_SOURCES) $(TB_SOURCES) $(MODEL_SOURCES))
-test_plusargs = $(shell awk '!/^\#/ && $$1 "." $$2 "." $$3 "." $$4 == "$(1)" {for (i = 5; i <= NF; i++) printf "%s ", $$i}' $(TEST_LIST))
+test_plusargs = $(shell awk '!/^\#/ && NF >= 4 && $$1 "." $$2 "." $$3 == "$(basename $(1))" { \
+  args = ""; for (i = 5; i <= NF; i++) args = args $$i " "; \
+  if ($$4 == "$(call field,$(1),4)") { exact = args; found = 1 } else if (!other_set) { other = args; other_set = 1 } } \
+  END { printf "%s", found ? exact : other }' $(TEST_LIST))
 sim_files = $(DEFINES_$(1)) -f $(LIST_$(1)) -f $(CHK_LIST) -f $(TB_LIST)
 
 .SECONDEXPANSION:
@@ -195,6 +200,22 @@ test-one:
 	@rm -f $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
 	@$(MAKE) --no-print-directory $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
 	@tail -5 $(LOG_DIR)/$(TEST).$(CFG).$(SIM).$(SEED).log
+
+# ============================================================================
+# Robustness over seeds
+# ============================================================================
+# The impulse figures of robust and track_perturbed over seeds 1 to
+# ROBUST_SEEDS, outside the per-landing checks. Each run must pass or fail
+# only as the known-issues list says, and must print its figure.
+ROBUST_SEEDS ?= 32
+ROBUST_IDS   := $(foreach seed,$(shell seq 1 $(ROBUST_SEEDS)), \
+                  robust.default.verilator.$(seed) track_perturbed.default.verilator.$(seed) \
+                  track_perturbed.min.verilator.$(seed))
+
+.PHONY: robust-seeds
+robust-seeds: $(ROBUST_IDS:%=$(LOG_DIR)/%.log)
+	@bash dv/tests/robust_seeds.sh $(KNOWN_ISSUES) $(BUILD_DIR)/robust_seeds.txt \
+	  $(foreach id,$(ROBUST_IDS),$(id):$(LOG_DIR)/$(id).log)
 
 # ============================================================================
 # Unit tests
