@@ -239,12 +239,21 @@ checks every egress beat in every test.
                            zero after the 48th pass
    tone_count_batch        TONE_COUNT lowered to 4 for one sync symbol of a batch and raised to 8, the
                            joiners' entries on tones 4 to 7 as good as on tones 0 to 3
+   tone_count_dip          TONE_COUNT 4 then 8 around a sync symbol that clears a line, the raise's
+                           access phase from 3 cycles before to 2 after the boundary that applies 4,
+                           the line's row and column zero on all 8 tones when it becomes ACTIVE
    ======================  ================================================================================
 
 The channel tests (track_perturbed, mask_converged, robust and the join
 acceptance tests) all write the update settings listed with the measured
 results of the README, so that every figure there holds for one register
 configuration.
+
+``make robust-seeds`` runs robust and track_perturbed (default and minimal
+builds) over seeds 1 to 32 and reports the impulse figure of every seed with
+the worst and best of each, which the README lists. It accepts only the
+listed 1 dB miss, and fails on any other error or a missing figure. ``make
+test`` runs seed 1 only.
 
 The test target counts a run as passed when it prints its pass line and no
 error. A failing run listed in the known-issues list (``dv/tests``) is counted
