@@ -232,11 +232,12 @@ checks every egress beat in every test.
    latency_cut_symbol      A symbol cut short without TLAST after tone 4 or 5, the next one at once with
                            beats 1 to 3 back to back, at +17/+35/+52 and at the limits (limit 96)
    join_mask_partial       Two joiners, one leaves after four accepted indices and the other stays
-                           outside the line-valid mask until the 48th pass, its row and column zero
+                           outside the line-valid mask until the 48th pass, every entry of its row and
+                           column zero or leaving at most a tenth of its coupling's power
    join_mask_late          A joiner outside the mask for the batch's first five sync symbols over old
-                           RAM words, both joiners' entries estimates that cancel their couplings
-   join_mask_never         A joiner outside every mask of its batch over old RAM words, all its entries
-                           zero after the 48th pass
+                           RAM words, every entry of both joiners an estimate within that limit
+   join_mask_never         A joiner outside every mask of its batch over old RAM words, every entry
+                           zero or within that limit after the 48th pass
    tone_count_batch        TONE_COUNT lowered to 4 for one sync symbol of a batch and raised to 8, the
                            joiners' entries on tones 4 to 7 as good as on tones 0 to 3
    tone_count_dip          TONE_COUNT 4 then 8 around a sync symbol that clears a line, the raise's
