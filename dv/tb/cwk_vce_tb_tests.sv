@@ -577,6 +577,7 @@ module cwk_vce_tb_tests;
   `include "cwk_vce_tb_tests_rules.svh"
   `include "cwk_vce_tb_tests_count.svh"
   `include "cwk_vce_tb_tests_joinmask.svh"
+  `include "cwk_vce_tb_tests_dip.svh"
 
   // ==========================================================================
   // Dispatch
@@ -666,6 +667,7 @@ module cwk_vce_tb_tests;
         if (!found) dispatch_rules(name, found);
         if (!found) dispatch_count(name, found);
         if (!found) dispatch_joinmask(name, found);
+        if (!found) dispatch_dip(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
