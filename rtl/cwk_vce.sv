@@ -295,6 +295,7 @@ module cwk_vce
     .rst_n                    (rst_n_sync),
     .cfg_tone_count           (reg_all_cfg.tone_count),
     .ing_store_sym_tone_count (ing_store_sym_tone_count),
+    .ing_store_sym_start      (ing_lc_sym_start),
     .coef_ram_rd_en           (coef_ram_rd_en),
     .coef_ram_rd_addr         (coef_ram_rd_addr),
     .coef_ram_wr_en           (coef_ram_wr_en),

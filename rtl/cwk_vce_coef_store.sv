@@ -11,6 +11,7 @@ module cwk_vce_coef_store
   // configuration and the count in use
   input logic [TONE_CNT_W-1:0] cfg_tone_count,
   input logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
+  input logic                  ing_store_sym_start,
 
   // coefficient RAM
   output logic                   coef_ram_rd_en,
@@ -166,6 +167,7 @@ module cwk_vce_coef_store
     .store_reg_host_rdata      (store_reg_host_rdata),
     .cfg_tone_count            (cfg_tone_count),
     .ing_store_sym_tone_count  (ing_store_sym_tone_count),
+    .ing_store_sym_start       (ing_store_sym_start),
     .store_ing_tone_count      (store_ing_tone_count),
     .store_reg_fill_busy       (store_reg_fill_busy),
     .coef_rd_taken             (coef_rd_taken),

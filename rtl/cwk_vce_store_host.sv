@@ -26,6 +26,7 @@ module cwk_vce_store_host
   // tone count
   input  logic [TONE_CNT_W-1:0] cfg_tone_count,
   input  logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
+  input  logic                  ing_store_sym_start,
   output logic [TONE_CNT_W-1:0] store_ing_tone_count,
   output logic                  store_reg_fill_busy,
 
@@ -130,8 +131,12 @@ module cwk_vce_store_host
   logic [  TONE_CNT_W-1:0] offered_q;
   logic [  TONE_CNT_W-1:0] requested_count;
   logic [  TONE_CNT_W-1:0] held_count;
+  logic [  TONE_CNT_W-1:0] settled_count;
   logic [  TONE_CNT_W-1:0] offered_count;
+  logic [  TONE_CNT_W-1:0] first_tone;
   logic                    raise_pending;
+  logic                    raise_open;
+  logic                    boundary_raise;
   logic                    fill_q;
   logic [      TONE_W-1:0] fill_tone_q;
   logic [      TONE_W-1:0] fill_last_tone_q;
@@ -149,12 +154,25 @@ module cwk_vce_store_host
                          && (requested_count != offered_q);
   assign held_count = (offered_q > ing_store_sym_tone_count) ? ing_store_sym_tone_count
                                                              : offered_q;
-  assign offered_count = raise_pending ? held_count : requested_count;
+  assign settled_count = raise_pending ? held_count : requested_count;
+
+  // Boundary lowering under a request
+  // A boundary in this cycle applies offered_q. When that is below a request
+  // not yet judged a raise, the request becomes one and the offered count
+  // stays at offered_q. Only the boundary strobe arrives late, as a mux
+  // select, because both compares use registered counts.
+  assign raise_open = (requested_count > offered_q) && !raise_pending;
+  assign boundary_raise = ing_store_sym_start && raise_open;
+  assign offered_count = boundary_raise ? offered_q : settled_count;
+
+  // first tone is the count in use after a boundary in this cycle
+  assign first_tone = ing_store_sym_start ? offered_q : ing_store_sym_tone_count;
 
   // offered_q lags the offered count by a cycle, so a fill starts only when
   // the count a boundary may apply in this cycle is no higher than its first
   // tone
-  assign fill_rise = !fill_q && raise_pending && (offered_q <= ing_store_sym_tone_count);
+  assign fill_rise = !fill_q && ((raise_pending && (offered_q <= ing_store_sym_tone_count))
+                                 || boundary_raise);
 
   assign fill_go = fill_q && !coef_wr_taken && !query_locked[QUERY_FILL];
   assign fill_word_last = (fill_word_q == LANE_CYCLE_W'(COEF_WORDS - 1));
@@ -181,7 +199,7 @@ module cwk_vce_store_host
       fill_tone_q      <= '0;
       fill_last_tone_q <= '0;
     end else if (fill_rise) begin
-      fill_tone_q      <= ing_store_sym_tone_count[TONE_W-1:0];
+      fill_tone_q      <= first_tone[TONE_W-1:0];
       fill_last_tone_q <= TONE_W'(requested_count - 1'b1);
     end else if (fill_go && fill_word_last) begin
       fill_tone_q <= fill_tone_q + 1'b1;

@@ -11,6 +11,7 @@ module cwk_vce_coef_store_chk
   input logic                  rst_n,
   input logic [TONE_CNT_W-1:0] cfg_tone_count,
   input logic [TONE_CNT_W-1:0] ing_store_sym_tone_count,
+  input logic                  ing_store_sym_start,
 
   // RAM ports
   input logic                   coef_ram_rd_en,
@@ -410,16 +411,38 @@ module cwk_vce_coef_store_chk
     upd_store_pass_active && !$past(upd_store_pass_active) && !upd_store_pass_done
     |=> store_ing_pass_active);
 
+  // offered count of the cycle before, which a boundary now applies
+  logic [TONE_CNT_W-1:0] offered_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_before_q <= TONE_CNT_W'(MAX_TONES);
+    end else begin
+      offered_before_q <= store_ing_tone_count;
+    end
+  end
+
   a_tone_count_range :
   assert property (
     store_ing_tone_count <= TONE_CNT_W'(MAX_TONES) && store_ing_tone_count != '0
     || cfg_tone_count == '0);
 
-  // a count not above the count in use is offered in the cycle it is asked for
+  // A count not above the count in use is offered in the cycle it is asked
+  // for, unless a boundary in that cycle applies a lower count.
   a_tone_count_offered :
   assert property (
     !store_reg_fill_busy && (cfg_tone_count <= TONE_CNT_W'(MAX_TONES))
+    && !(ing_store_sym_start && (cfg_tone_count > offered_before_q)
+         && (cfg_tone_count <= ing_store_sym_tone_count))
     |-> store_ing_tone_count == cfg_tone_count);
+
+  // a boundary that lowers the count under the request starts a fill
+  a_tone_count_boundary_fill :
+  assert property (
+    ing_store_sym_start && (cfg_tone_count > offered_before_q)
+    && (cfg_tone_count <= ing_store_sym_tone_count)
+    |-> store_ing_tone_count == offered_before_q
+    ##1 store_reg_fill_busy && ing_store_sym_tone_count == $past(offered_before_q));
 
   a_tone_count_fill_asked :
   assert property (
@@ -435,16 +458,7 @@ module cwk_vce_coef_store_chk
   // A fill write lands on no tone in flight, none below the count of the
   // symbol in progress, and none that a boundary in this cycle or a later one
   // can apply.
-  logic [TONE_CNT_W-1:0] offered_before_q;
   logic [TONE_CNT_W-1:0] fill_write_tone;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offered_before_q <= TONE_CNT_W'(MAX_TONES);
-    end else begin
-      offered_before_q <= store_ing_tone_count;
-    end
-  end
 
   assign fill_write_tone = {1'b0, host_write_tone};
 
@@ -500,6 +514,7 @@ bind cwk_vce_coef_store cwk_vce_coef_store_chk #(
   .rst_n                    (rst_n),
   .cfg_tone_count           (cfg_tone_count),
   .ing_store_sym_tone_count (ing_store_sym_tone_count),
+  .ing_store_sym_start      (ing_store_sym_start),
   .coef_ram_rd_en           (coef_ram_rd_en),
   .coef_ram_rd_addr         (coef_ram_rd_addr),
   .coef_ram_wr_en           (coef_ram_wr_en),

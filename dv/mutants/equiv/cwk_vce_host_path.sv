@@ -35,6 +35,7 @@ module cwk_vce_host_path
     // store side
     input  logic [  TONE_CNT_W-1:0]             cfg_tone_count,
     input  logic [  TONE_CNT_W-1:0]             ing_store_sym_tone_count,
+    input  logic                                ing_store_sym_start,
     output logic [  TONE_CNT_W-1:0]             store_ing_tone_count,
     output logic                                store_reg_fill_busy,
     input  logic                                coef_rd_taken,
@@ -110,6 +111,7 @@ module cwk_vce_host_path
       .store_reg_host_rdata      (store_reg_host_rdata),
       .cfg_tone_count            (cfg_tone_count),
       .ing_store_sym_tone_count  (ing_store_sym_tone_count),
+      .ing_store_sym_start       (ing_store_sym_start),
       .store_ing_tone_count      (store_ing_tone_count),
       .store_reg_fill_busy       (store_reg_fill_busy),
       .coef_rd_taken             (coef_rd_taken),
