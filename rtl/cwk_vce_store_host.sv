@@ -133,7 +133,7 @@ module cwk_vce_store_host
   logic [  TONE_CNT_W-1:0] held_count;
   logic [  TONE_CNT_W-1:0] settled_count;
   logic [  TONE_CNT_W-1:0] offered_count;
-  logic [  TONE_CNT_W-1:0] first_tone;
+  logic [      TONE_W-1:0] first_tone;
   logic                    raise_pending;
   logic                    raise_open;
   logic                    boundary_raise;
@@ -166,7 +166,8 @@ module cwk_vce_store_host
   assign offered_count = boundary_raise ? offered_q : settled_count;
 
   // first tone is the count in use after a boundary in this cycle
-  assign first_tone = ing_store_sym_start ? offered_q : ing_store_sym_tone_count;
+  assign first_tone = ing_store_sym_start ? offered_q[TONE_W-1:0]
+                                          : ing_store_sym_tone_count[TONE_W-1:0];
 
   // offered_q lags the offered count by a cycle, so a fill starts only when
   // the count a boundary may apply in this cycle is no higher than its first
@@ -199,7 +200,7 @@ module cwk_vce_store_host
       fill_tone_q      <= '0;
       fill_last_tone_q <= '0;
     end else if (fill_rise) begin
-      fill_tone_q      <= first_tone[TONE_W-1:0];
+      fill_tone_q      <= first_tone;
       fill_last_tone_q <= TONE_W'(requested_count - 1'b1);
     end else if (fill_go && fill_word_last) begin
       fill_tone_q <= fill_tone_q + 1'b1;
