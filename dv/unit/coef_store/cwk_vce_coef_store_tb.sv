@@ -44,6 +44,7 @@ module cwk_vce_coef_store_tb;
   logic                          rst_n;
   logic        [ TONE_CNT_W-1:0] cfg_tone_count;
   logic        [ TONE_CNT_W-1:0] ing_store_sym_tone_count;
+  logic                          ing_store_sym_start;
   logic                          coef_ram_rd_en;
   logic        [COEF_ADDR_W-1:0] coef_ram_rd_addr;
   logic        [     DATA_W-1:0] coef_ram_rd_data;
@@ -112,6 +113,7 @@ module cwk_vce_coef_store_tb;
     .rst_n                    (rst_n),
     .cfg_tone_count           (cfg_tone_count),
     .ing_store_sym_tone_count (ing_store_sym_tone_count),
+    .ing_store_sym_start      (ing_store_sym_start),
     .coef_ram_rd_en           (coef_ram_rd_en),
     .coef_ram_rd_addr         (coef_ram_rd_addr),
     .coef_ram_rd_data         (coef_ram_rd_data),
@@ -256,6 +258,7 @@ module cwk_vce_coef_store_tb;
   int                  stat_lowers;
   int                  stat_raises_in_use;
   int                  stat_fills_held;
+  int                  stat_boundary_raises;
   int                  stat_cuts;
   int                  stat_resets;
   int                  stat_flight_full;
@@ -469,6 +472,7 @@ module cwk_vce_coef_store_tb;
     canc_store_rd_en       = 1'b0;
     ing_store_rd_en        = 1'b0;
     ing_store_flight_start = 1'b0;
+    ing_store_sym_start    = 1'b0;
     canc_store_flight_end  = 1'b0;
     upd_store_coef_rd_req  = 1'b0;
     upd_store_tap_rd_req   = 1'b0;
@@ -608,6 +612,7 @@ module cwk_vce_coef_store_tb;
       sym_tones         = int'(offered_before);
       sym_count_applied = sym_tones;
       sym_count_due     = 1'b1;
+      ing_store_sym_start = 1'b1;
       ing_mode          = $urandom_range(2, 0);
     end
 
@@ -845,6 +850,13 @@ module cwk_vce_coef_store_tb;
       next = $urandom_range(MAX_TONES, int'(cfg_tone_count) + 1);
       cfg_tone_count = TONE_CNT_W'(next);
       if ($test$plusargs("trace")) $display("[%0d] tone count request %0d", cycle, next);
+      return;
+    end
+    // a request between the count a boundary applies now and the count in use
+    if (ing_store_sym_start && offered_before < ing_store_sym_tone_count && chance(30)) begin
+      next = $urandom_range(int'(ing_store_sym_tone_count), int'(offered_before) + 1);
+      cfg_tone_count = TONE_CNT_W'(next);
+      if ($test$plusargs("trace")) $display("[%0d] tone count request %0d at a boundary", cycle, next);
       return;
     end
     if (count_burst > 0) begin
@@ -1287,6 +1299,7 @@ module cwk_vce_coef_store_tb;
   logic   [TONE_CNT_W-1:0] count_prev;
   bit                      count_prev_busy;
   bit                      raise_due;
+  bit                      boundary_raise;
   logic   [TONE_CNT_W-1:0] offered_last;
 
   task automatic track_count();
@@ -1332,6 +1345,11 @@ module cwk_vce_coef_store_tb;
     if (count_prev_busy && store_ing_tone_count == cfg_tone_count) offered_last = cfg_tone_count;
     raise_due = (int'(cfg_tone_count) > int'(ing_store_sym_tone_count))
                 && (cfg_tone_count != offered_last);
+    // A boundary that applies a count below a request not judged a raise
+    // makes it one, with the applied count offered meanwhile.
+    boundary_raise = !raise_due && ing_store_sym_start && (cfg_tone_count > offered_before)
+                     && (cfg_tone_count <= ing_store_sym_tone_count);
+    if (boundary_raise) stat_boundary_raises++;
     if (raise_due != store_reg_fill_busy) begin
       fail($sformatf("fill busy %0b for request %0d, count in use %0d", store_reg_fill_busy,
                      cfg_tone_count, ing_store_sym_tone_count));
@@ -1343,13 +1361,17 @@ module cwk_vce_coef_store_tb;
     end
     if (fill_base_due && offered_before <= ing_store_sym_tone_count) begin
       fill_base_due   = 1'b0;
-      fill_check_from = int'(ing_store_sym_tone_count);
+      fill_check_from = ing_store_sym_start ? int'(offered_before) : int'(ing_store_sym_tone_count);
     end
     fill_busy_prev = store_reg_fill_busy;
 
     // Any other request is offered at once. A raise holds the offered count
     // at or below the count in use until its fill's last write.
-    if (!store_reg_fill_busy && store_ing_tone_count != cfg_tone_count) begin
+    if (boundary_raise && store_ing_tone_count != offered_before) begin
+      fail($sformatf("count %0d offered at a boundary applying %0d under request %0d",
+                     store_ing_tone_count, offered_before, cfg_tone_count));
+    end
+    if (!store_reg_fill_busy && !boundary_raise && store_ing_tone_count != cfg_tone_count) begin
       fail($sformatf("tone count %0d not offered, %0d seen", cfg_tone_count,
                      store_ing_tone_count));
     end
@@ -1471,6 +1493,7 @@ module cwk_vce_coef_store_tb;
              stat_upd_reads, stat_error_writes, stat_host_behind_pass);
     $display("raises within the count in use %0d, fills held for the ingress %0d, cuts %0d",
              stat_raises_in_use, stat_fills_held, stat_cuts);
+    $display("raises made by a lowering boundary %0d", stat_boundary_raises);
 
     // every scenario must have happened, or the run proves nothing
     if (stat_passes < min_passes) fail("too few passes finished");
@@ -1481,6 +1504,7 @@ module cwk_vce_coef_store_tb;
     if (stat_host_behind_pass < 1) fail("no host read waited for a pass read");
     if (stat_fills < 1) fail("no zero fill finished");
     if (stat_raises_in_use < 1) fail("no count was raised within the count in use");
+    if (stat_boundary_raises < 1) fail("no boundary lowered the count under a request");
     if (stat_resets < reset_count_goal) fail("fewer resets than asked");
     if (stat_flight_full < 1) fail("the flight set never filled");
 
