@@ -1055,7 +1055,7 @@ word or resource is given in the table below.
    HOST_CMD while an access is busy                               Refused with PSLVERR
    HOST_CMD in the cycle the previous access completes            Refused with PSLVERR, the access is still busy
    TONE_COUNT written while a zero fill runs                      Refused with PSLVERR
-   TONE_COUNT access phase in the cycle before a boundary         The boundary applies the old count
+   TONE_COUNT access phase in the cycle before a boundary         The boundary applies the old count, a write above it fills
    Zero fill and update pass on one tone                          The fill waits for the commit, the tone ends at 0
    First sync beat accepted by a pass's last commit write         SYNC_OVERRUN, errors not stored, no pass
    First beat accepted in a completing pass's last commit write   The batch is still JOINING for that symbol
@@ -1095,16 +1095,19 @@ fill also waits for each tone while it is in flight, and while a pass runs
 that has not yet committed it, so every tone of every symbol reads coefficient
 words of one epoch.
 
-The count in use that decides the fill and gives its first tone is taken in the
-cycle after the access phase, after a boundary in that cycle, so a write that
-raises the count over a lower count applied by that boundary starts a fill.
-When the count TONE_COUNT_CUR showed in the access phase is above that count
-in use, it is taken one cycle later instead, after a boundary in the cycle
-after the access phase. A write of the count
-that TONE_COUNT_CUR shows in its access phase starts no fill and is offered
-from the cycle after its access phase. For any other count, if that boundary
-applies a count at or above the new one, no fill runs, TONE_COUNT_CUR shows
-the count in use before that boundary in the cycle after the access phase,
+The count in use that decides the fill and gives its first tone is taken in
+the cycle after the access phase, after a boundary in that cycle. A write that
+raises the count over a lower count applied by that boundary therefore starts
+a fill from the applied count. In that case TONE_COUNT_CUR shows the applied
+count from the cycle after the access phase until the fill ends, and the
+ZERO_FILL bit is set from the second cycle after the access phase. When the
+count TONE_COUNT_CUR showed in the access phase is above that count in use, it
+is taken one cycle later instead, after a boundary in the second cycle after
+the access phase. A write of the count that TONE_COUNT_CUR shows in its access
+phase starts no fill and is offered from the cycle after its access phase. For
+any other count, if the boundaries up to the second cycle after the access
+phase apply counts at or above the new one, no fill runs, TONE_COUNT_CUR shows
+the count in use before the first of them in the cycle after the access phase,
 and the new count from the second cycle after it.
 
 A join batch whose passes cover different tone counts, or that runs across a
