@@ -229,14 +229,20 @@ A request above the count in use, other than the count already offered, is a
 raise. While it is pending the store offers ``offered_q`` or the count in use,
 whichever is lower, and raises ``store_reg_fill_busy``. The fill starts once
 ``offered_q`` is at most the count in use, so a boundary in the start cycle,
-which applies the count offered in the cycle before, cannot apply a count above
-the fill's first tone. The first tone is the count in use of the start cycle.
-The fill writes one zero word a cycle in the slots that commit bursts leave
-free, and it waits while ``query_locked`` holds for its tone, which covers
-flight, a pending commit and the tones of a running pass not yet committed.
-At the last word ``offered_q`` takes the requested count, which is then
-offered from the next cycle, the one in which the word reaches the RAM.
-Requests above MAX_TONES are clamped to it, so a fill always ends.
+which applies the count offered in the cycle before, cannot apply a count
+above the fill's first tone. A boundary can also lower the count under a
+request that was offered at once: when ``ing_store_sym_start`` marks a
+boundary in the cycle that judges the request, and ``offered_q``, the count it
+applies, is below the request, the request becomes a raise in that cycle and
+the fill starts with it. The strobe arrives late in the cycle, so it only
+selects between results formed from registered counts. The first tone is the
+count in use after a boundary in the start cycle. The fill writes one zero
+word a cycle in the slots that commit bursts leave free, and it waits while
+``query_locked`` holds for its tone, which covers flight, a pending commit and
+the tones of a running pass not yet committed. At the last word ``offered_q``
+takes the requested count, which is then offered from the next cycle, the one
+in which the word reaches the RAM. Requests above MAX_TONES are clamped to it,
+so a fill always ends.
 
 The checker ``a_fill_tone_unused`` holds every fill write at or above the
 count in use and the offered counts of its cycle and the cycle before, and
