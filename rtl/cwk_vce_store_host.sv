@@ -131,11 +131,14 @@ module cwk_vce_store_host
   logic [  TONE_CNT_W-1:0] offered_q;
   logic [  TONE_CNT_W-1:0] requested_count;
   logic [  TONE_CNT_W-1:0] held_count;
-  logic [  TONE_CNT_W-1:0] settled_count;
+  logic [  TONE_CNT_W-1:0] lowered_count;
   logic [  TONE_CNT_W-1:0] offered_count;
   logic [      TONE_W-1:0] first_tone;
+  logic                    cfg_above_max;
+  logic                    above_in_use;
+  logic                    above_offered;
+  logic                    equal_offered;
   logic                    raise_pending;
-  logic                    raise_open;
   logic                    boundary_raise;
   logic                    fill_q;
   logic [      TONE_W-1:0] fill_tone_q;
@@ -147,23 +150,33 @@ module cwk_vce_store_host
   logic                    fill_done;
 
   // counts above the RAM are clamped so a fill always ends
-  assign requested_count = (cfg_tone_count > TONE_CNT_W'(MAX_TONES)) ?
-                           TONE_CNT_W'(MAX_TONES) : cfg_tone_count;
+  assign cfg_above_max   = cfg_tone_count > TONE_CNT_W'(MAX_TONES);
+  assign requested_count = cfg_above_max ? TONE_CNT_W'(MAX_TONES) : cfg_tone_count;
 
-  assign raise_pending = (requested_count > ing_store_sym_tone_count)
-                         && (requested_count != offered_q);
+  // Request against the registered counts
+  // The compares take the raw request beside its clamp, so the clamp does not
+  // stand in series with them on the path to the offered count. Both counts
+  // are at most MAX_TONES.
+  assign above_in_use  = (cfg_tone_count > ing_store_sym_tone_count)
+                         && !(cfg_above_max && ing_store_sym_tone_count == TONE_CNT_W'(MAX_TONES));
+  assign above_offered = (cfg_tone_count > offered_q)
+                         && !(cfg_above_max && offered_q == TONE_CNT_W'(MAX_TONES));
+  assign equal_offered = cfg_above_max ? (offered_q == TONE_CNT_W'(MAX_TONES))
+                                       : (cfg_tone_count == offered_q);
+
+  assign raise_pending = above_in_use && !equal_offered;
   assign held_count = (offered_q > ing_store_sym_tone_count) ? ing_store_sym_tone_count
                                                              : offered_q;
-  assign settled_count = raise_pending ? held_count : requested_count;
 
   // Boundary lowering under a request
   // A boundary in this cycle applies offered_q. When that is below a request
   // not yet judged a raise, the request becomes one and the offered count
   // stays at offered_q. Only the boundary strobe arrives late, as a mux
-  // select, because both compares use registered counts.
-  assign raise_open = (requested_count > offered_q) && !raise_pending;
-  assign boundary_raise = ing_store_sym_start && raise_open;
-  assign offered_count = boundary_raise ? offered_q : settled_count;
+  // select, because both compares use registered counts. A pending raise
+  // takes the outer select, so the two selects form side by side.
+  assign boundary_raise = ing_store_sym_start && above_offered && !raise_pending;
+  assign lowered_count  = (ing_store_sym_start && above_offered) ? offered_q : requested_count;
+  assign offered_count  = raise_pending ? held_count : lowered_count;
 
   // first tone is the count in use after a boundary in this cycle
   assign first_tone = ing_store_sym_start ? offered_q[TONE_W-1:0]
