@@ -26,4 +26,4 @@ coverage_off -file "*rtl/cwk_vce_line_ctrl.sv" -lines 334-335
 // The host access state is reset to IDLE and only loaded with its three
 // named states, so the default item of its update cannot be reached.
 // text: default:   state_q <= HOST_IDLE;
-coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 292
+coverage_off -file "*rtl/cwk_vce_store_host.sv" -lines 305
