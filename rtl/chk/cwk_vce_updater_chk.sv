@@ -558,19 +558,25 @@ module cwk_vce_updater_chk
     ENTRY_CLEARED
   } entry_kind_e;
 
-  function automatic entry_kind_e entry_kind(input int unsigned word, input int unsigned lane,
-                                             input line_set_t rows, input line_set_t cols,
-                                             input line_set_t cleared, input line_set_t joining);
+  // output and input line of a lane's entry in a coefficient word
+  function automatic void entry_lines(input int unsigned word, input int unsigned lane,
+                                      output int unsigned out_line, output int unsigned in_line);
     int unsigned beat;
     int unsigned cycle;
     int unsigned pair;
-    int unsigned out_line;
-    int unsigned in_line;
     beat     = word / PAIRS_PER_BEAT;
     cycle    = word % PAIRS_PER_BEAT;
     pair     = (cycle < beat * NUM_LANES + lane) ? cycle : cycle + 1;
     out_line = NUM_LANES * (pair / NUM_LANES) + lane;
     in_line  = NUM_LANES * beat + (pair % NUM_LANES);
+  endfunction
+
+  function automatic entry_kind_e entry_kind(input int unsigned word, input int unsigned lane,
+                                             input line_set_t rows, input line_set_t cols,
+                                             input line_set_t cleared, input line_set_t joining);
+    int unsigned out_line;
+    int unsigned in_line;
+    entry_lines(word, lane, out_line, in_line);
     if (out_line >= NUM_LINES || in_line >= NUM_LINES || out_line == in_line) begin
       return ENTRY_FROZEN;
     end
@@ -658,18 +664,9 @@ module cwk_vce_updater_chk
         short_written_q <= '0;
       end else if (upd_store_coef_wr_en && !fold_pass_q) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          int unsigned word;
-          int unsigned beat;
-          int unsigned cycle;
-          int unsigned pair;
           int unsigned out_line;
           int unsigned in_line;
-          word     = int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]);
-          beat     = word / PAIRS_PER_BEAT;
-          cycle    = word % PAIRS_PER_BEAT;
-          pair     = (cycle < beat * NUM_LANES + lane) ? cycle : cycle + 1;
-          out_line = NUM_LANES * (pair / NUM_LANES) + lane;
-          in_line  = NUM_LANES * beat + (pair % NUM_LANES);
+          entry_lines(int'(upd_store_coef_wr_addr[LANE_CYCLE_W-1:0]), lane, out_line, in_line);
           if (out_line < NUM_LINES && in_line < NUM_LINES && out_line != in_line &&
               (batch_q[out_line] || batch_q[in_line]) &&
               !(&g_batch_bound.indices_q[out_line]) &&
