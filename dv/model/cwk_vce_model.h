@@ -228,6 +228,12 @@ const char *cwk_model_last_error(void);
  * cwk_chan_ideal_coef is the coefficient word, at the given group scale,
  * that cancels the crosstalk exactly in the domain of the quantized taps
  * (zero forcing of diag(F) H, normalized to a unit diagonal).
+ * cwk_chan_first_order_coef is the first-order estimate of that
+ * coefficient, -fraction G_ij for i != j with G = diag(F) H in the same
+ * domain, rounded to nearest at the given group scale. It leaves the
+ * products of two couplings uncancelled, so with two lines and the taps of
+ * cwk_chan_set_direct_taps(1) it cancels all but 1 - fraction of the
+ * coupling.
  *
  * Impulses hit a sync symbol on a line of line_mask with probability
  * fraction, as Gaussian noise on every tone at level_db relative to
@@ -249,6 +255,8 @@ int    cwk_chan_tap(int line, int tone);
 int    cwk_chan_beat(int symbol, int tone, int group, int sync, int k,
                      svBitVecVal *data);
 int    cwk_chan_ideal_coef(int i, int j, int tone, int scale);
+int    cwk_chan_first_order_coef(int i, int j, int tone, int scale,
+                                 double fraction);
 
 /* ----------------------------------------------------------------------------
  * Residual measure

@@ -575,6 +575,20 @@ int cwk_chan_ideal_coef(int i, int j, int tone, int scale) {
                                  scale & 7);
 }
 
+/* -fraction G_ij with G = diag(F) H, F the quantized taps as for the ideal */
+int cwk_chan_first_order_coef(int i, int j, int tone, int scale,
+                              double fraction) {
+  cwk_cplx_t feq;
+
+  if (!cwk_ch.ready || i < 0 || i >= cwk_ch.lines || j < 0 ||
+      j >= cwk_ch.lines || tone < 0 || tone >= cwk_ch.tones || i == j) {
+    return 0;
+  }
+  feq = cwk_chan_tap_value(cwk_ch.taps[tone * CWK_LINES + i]);
+  return (int)cwk_chan_coef_word(
+      -fraction * feq * cwk_ch.channel[cwk_chan_index(tone, i, j)], scale & 7);
+}
+
 /* ============================================================================
  * Samples
  * ============================================================================ */

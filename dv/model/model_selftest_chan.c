@@ -245,6 +245,59 @@ static void test_chan_impulse_hits(void) {
   CHECK_EQ("impulse lines", hits_off, 0);
 }
 
+/* Two lines with taps from the direct paths: the first-order start is exact
+   but for the taps' rounding, so a start 2 % short leaves 2 % of each
+   coupling, 33.98 dB under it. A large amplitude keeps the rounding noise of
+   the samples out of the figures. */
+static void test_chan_first_order(void) {
+  double worst_short = 0.0;
+  double worst_whole = -400.0;
+  int diagonal = 0;
+  int tone;
+  int line;
+
+  cwk_chan_init(8, 2, 32, -35.0, -25.0, -200.0, 65536.0);
+  cwk_chan_set_direct_taps(1);
+  cwk_chan_set_scale(0, 4);
+  cwk_chan_set_scale(1, 4);
+  for (tone = 0; tone < 32; tone++) {
+    svBitVecVal zero[CWK_WORD_U32] = {0, 0, 0, 0};
+    svBitVecVal word[CWK_WORD_U32] = {0, 0, 0, 0};
+    double coupling[2];
+
+    for (line = 0; line < 2; line++) {
+      coupling[line] = cwk_chan_residual_db(CWK_CHAN_DESIGN, line, tone);
+      diagonal += cwk_chan_first_order_coef(line, line, tone, 4, 0.98) != 0;
+    }
+
+    word[0] = (svBitVecVal)cwk_chan_first_order_coef(0, 1, tone, 4, 0.98);
+    word[1] = (svBitVecVal)cwk_chan_first_order_coef(1, 0, tone, 4, 0.98);
+    cwk_chan_load_coef_word(tone, 0, word);
+    for (line = 0; line < 2; line++) {
+      double change = cwk_chan_residual_db(CWK_CHAN_DESIGN, line, tone) -
+                      coupling[line] - 20.0 * log10(0.02);
+
+      worst_short = fabs(change) > fabs(worst_short) ? change : worst_short;
+    }
+
+    word[0] = (svBitVecVal)cwk_chan_first_order_coef(0, 1, tone, 4, 1.0);
+    word[1] = (svBitVecVal)cwk_chan_first_order_coef(1, 0, tone, 4, 1.0);
+    cwk_chan_load_coef_word(tone, 0, word);
+    for (line = 0; line < 2; line++) {
+      double change =
+          cwk_chan_residual_db(CWK_CHAN_DESIGN, line, tone) - coupling[line];
+
+      worst_whole = change > worst_whole ? change : worst_whole;
+    }
+    cwk_chan_load_coef_word(tone, 0, zero);
+  }
+  CHECK_EQ("first-order diagonal", diagonal, 0);
+  CHECK_RANGE("first-order start 2 % short, dB from 2 % of the coupling",
+              worst_short, -0.1, 0.1);
+  CHECK_RANGE("first-order start whole, dB under the coupling", worst_whole,
+              -400.0, -55.0);
+}
+
 /* ============================================================================
  * Tracking, fixed point against double precision
  * ============================================================================ */
@@ -725,6 +778,7 @@ void test_channel(void) {
   test_chan_levels();
   test_chan_taps();
   test_chan_impulse_hits();
+  test_chan_first_order();
   test_chan_tracking();
   test_chan_join();
   test_chan_join_acceptance();
