@@ -145,6 +145,13 @@ package cwk_vce_tb_model_pkg;
     input int tone,
     input int scale
   );
+  import "DPI-C" function int cwk_chan_first_order_coef(
+    input int  i,
+    input int  j,
+    input int  tone,
+    input int  scale,
+    input real fraction
+  );
   import "DPI-C" function void cwk_chan_set_effective(input int line_mask);
   import "DPI-C" function void cwk_chan_load_tap_word(
     input int              tone,

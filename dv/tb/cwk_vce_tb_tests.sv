@@ -652,6 +652,7 @@ module cwk_vce_tb_tests;
       "tone_raise":        test_tone_raise();
       "mask_converged":    test_mask_converged();
       "track_perturbed":   test_track_perturbed();
+      "track_near":        test_track_near();
       "reset_mid_pass":    test_reset_mid_pass();
       "robust":            test_robust();
       "pass_length":       test_pass_length();

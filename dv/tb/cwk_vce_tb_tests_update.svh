@@ -52,21 +52,28 @@ function automatic logic [DATA_W-1:0] chan_tap_word(input int unsigned tone,
   return word;
 endfunction
 
-// Ideal coefficients at scale 0, each part moved by up to +-perturb
+// Ideal coefficients at the given scale, or with first_order above zero the
+// first-order estimate -first_order G, each part then moved by up to +-perturb
 function automatic logic [DATA_W-1:0] chan_coef_word(
-    input int unsigned tone, input int unsigned word_index, input int perturb);
+    input int unsigned tone, input int unsigned word_index, input int perturb,
+    input int unsigned scale = 0, input real first_order = 0.0);
   logic        [DATA_W-1:0] word;
   int unsigned              row;
   int unsigned              column;
-  logic        [      31:0] ideal;
+  logic        [      31:0] start;
   int                       part;
   word = '0;
   for (int k = 0; k < NUM_LANES; k++) begin
     pair_of_slot(word_index, k, row, column);
     if (row < NUM_LINES && column < NUM_LINES) begin
-      ideal = 32'(cwk_chan_ideal_coef(int'(row), int'(column), int'(tone), 0));
+      if (first_order > 0.0) begin
+        start = 32'(cwk_chan_first_order_coef(int'(row), int'(column), int'(tone), int'(scale),
+                                              first_order));
+      end else begin
+        start = 32'(cwk_chan_ideal_coef(int'(row), int'(column), int'(tone), int'(scale)));
+      end
       for (int half = 0; half < 2; half++) begin
-        part = int'($signed(ideal[16*half+:16]));
+        part = int'($signed(start[16*half+:16]));
         if (perturb > 0) part += rng_range(rng, -perturb, perturb);
         if (part > 32767) part = 32767;
         if (part < -32768) part = -32768;
@@ -89,17 +96,22 @@ task automatic acceptance_settings();
   reg_write(REG_GATE, CHAN_GATE);
 endtask
 
-// Channel taps from the direct paths and ideal coefficients for them, every
-// line in service
+// Channel taps from the direct paths and coefficients for them as
+// chan_coef_word gives them, every tone group at one scale and every line in
+// service
 task automatic chan_bring_up(input int unsigned channel_seed, input int unsigned tones,
-                             input int perturb, input bit via_host);
+                             input int perturb, input bit via_host,
+                             input int unsigned scale = 0, input real first_order = 0.0);
   /*verilator no_inline_task*/
-  logic [DATA_W-1:0] word;
+  logic        [DATA_W-1:0] word;
+  int unsigned              scales[8];
   chan_tones = tones;
   set_sync_log2(4);
   next_symbol = 17;
   set_tone_count(tones);
   acceptance_settings();
+  scales = '{default: scale};
+  write_scales(scales);
   cwk_chan_init(int'(channel_seed), NUM_LINES, int'(tones), -45.0, -25.0, CHAN_NOISE_DB,
                 CHAN_AMPLITUDE);
   cwk_chan_set_direct_taps(1);
@@ -115,7 +127,7 @@ task automatic chan_bring_up(input int unsigned channel_seed, input int unsigned
       end
     end
     for (int unsigned w = 0; w < COEF_WORDS; w++) begin
-      word = chan_coef_word(t, w, perturb);
+      word = chan_coef_word(t, w, perturb, scale, first_order);
       if (via_host) begin
         host_write(MODEL_RAM_COEF, t * COEF_STRIDE + w, word);
       end else begin
@@ -679,79 +691,167 @@ task automatic test_mask_converged();
 endtask
 
 // ----------------------------------------------------------------------------
-// Tracking from a perturbed start, against the double-precision run and with
-// impulses against the clean run
+// Tracking from a perturbed or nearly converged start, against the
+// double-precision run and with impulses against the clean run
 // ----------------------------------------------------------------------------
 localparam int FLOOR_SYNCS = 16;
+localparam int PERTURB_LSB = 256;
+localparam int PERTURB_UPDATES = 48;
+localparam int NEAR_TONES = 6;
+localparam int NEAR_SCALE = 4;
+localparam real NEAR_FIRST_ORDER = 0.98;
+localparam int NEAR_SYNCS = 96;
 
-// The same perturbation every time, from the saved generator state
-task automatic track_run(input rng_t start, input bit impulses, input real level_db,
-                         output real mean_start, output real share, output real mean,
-                         output real floor_level, output int hits);
+typedef struct {
+  int unsigned tones;
+  int unsigned scale;
+  real         first_order;
+  int          perturb;
+  int          updates;
+} track_setup_t;
+
+typedef struct {
+  real mean_start;
+  real share;
+  real mean;
+  real floor_level;
+  int  hits;
+  int  accepted_hits;
+  int  gated;
+  int  gated_clean;
+} track_result_t;
+
+// The same start every time, from the saved generator state
+task automatic track_run(input track_setup_t setup, input rng_t start, input bit impulses,
+                         input real level_db, output track_result_t result);
   /*verilator no_inline_task*/
-  localparam int PERTURB = 256;
-  localparam int UPDATES = 48;
-  real floor_sum;
-  rng = start;
-  chan_bring_up(seed + 200, min_int(32, MAX_TONES), PERTURB, 1'b1);
-  chan_measure(ALL_LINES, share, mean_start);
+  real         floor_sum;
+  int unsigned accepted_before[NUM_LINES];
+  int unsigned accepted_after [NUM_LINES];
+  int unsigned gated_before   [NUM_LINES];
+  int unsigned gated_after    [NUM_LINES];
+  int          hit;
+  rng    = start;
+  result = '{default: 0};
+  chan_bring_up(seed + 200, setup.tones, setup.perturb, 1'b1, setup.scale, setup.first_order);
+  chan_measure(ALL_LINES, result.share, result.mean_start);
   cwk_chan_dbl_reset(CHAN_DESIGN);
   if (impulses) cwk_chan_set_impulse(int'(ALL_LINES), IMPULSE_SHARE, level_db);
+
+  // rows with an impulse and the gate's verdicts, from LINE_STATS
   floor_sum = 0.0;
-  hits = 0;
-  for (int i = 0; i < SEEDING_SYNCS + UPDATES; i++) begin
+  join_verdicts(accepted_before, gated_before);
+  for (int i = 0; i < SEEDING_SYNCS + setup.updates; i++) begin
     chan_sync(1'b1);
+    join_verdicts(accepted_after, gated_after);
     for (int line = 0; line < NUM_LINES; line++) begin
-      hits += cwk_chan_impulse_hit(int'((next_symbol - 1) & 32'hFFFF), line);
+      hit = cwk_chan_impulse_hit(int'((next_symbol - 1) & 32'hFFFF), line);
+      result.hits += hit;
+      if (hit != 0 && accepted_after[line] != accepted_before[line]) result.accepted_hits++;
+      if (gated_after[line] != gated_before[line]) begin
+        result.gated++;
+        if (hit == 0) result.gated_clean++;
+      end
     end
-    if (i >= SEEDING_SYNCS + UPDATES - FLOOR_SYNCS) floor_sum += error_floor_sum();
+    accepted_before = accepted_after;
+    gated_before    = gated_after;
+    if (i >= SEEDING_SYNCS + setup.updates - FLOOR_SYNCS) floor_sum += error_floor_sum();
   end
-  floor_level = floor_db(floor_sum, FLOOR_SYNCS);
-  chan_measure(ALL_LINES, share, mean);
+  result.floor_level = floor_db(floor_sum, FLOOR_SYNCS);
+  chan_measure(ALL_LINES, result.share, result.mean);
   cwk_chan_set_impulse(0, 0.0, 0.0);
+endtask
+
+// Checks of the clean run against its start and the double-precision run
+task automatic track_check_clean(input track_result_t clean, input real mean_double);
+  /*verilator no_inline_task*/
+  if (clean.mean >= clean.mean_start) fail("tracking did not lower the residual");
+  if (clean.share < TARGET_SHARE) fail("under 95 % of pairs at -45 dB after tracking");
+  if (clean.mean - mean_double > MATCH_DB || mean_double - clean.mean > MATCH_DB) begin
+    fail("mean residual more than 1 dB from the double-precision run");
+  end
+endtask
+
+task automatic track_check_impulse(input track_result_t clean, input track_result_t impulse);
+  /*verilator no_inline_task*/
+  if (impulse.hits == 0) fail("no impulse hit a sync symbol");
+  if (impulse.mean - clean.mean > ROBUST_DB) begin
+    fail("residual after tracking with impulses more than 1 dB above the clean run");
+  end
 endtask
 
 task automatic test_track_perturbed();
   /*verilator no_inline_task*/
-  rng_t start;
-  real  mean_start;
-  real  share_design;
-  real  mean_design;
-  real  share_double;
-  real  mean_double;
-  real  clean_floor;
-  real  impulse_mean;
-  real  unused_share;
-  real  unused_start;
-  real  unused_floor;
-  int   hits;
+  track_setup_t  setup;
+  track_result_t clean;
+  track_result_t impulse;
+  rng_t          start;
+  real           share_double;
+  real           mean_double;
 
+  setup = '{
+      tones: min_int(32, MAX_TONES),
+      scale: 0,
+      first_order: 0.0,
+      perturb: PERTURB_LSB,
+      updates: PERTURB_UPDATES
+  };
   start = rng;
-  track_run(start, 1'b0, 0.0, mean_start, share_design, mean_design, clean_floor, hits);
+  track_run(setup, start, 1'b0, 0.0, clean);
   share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
   mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
   $display(
-      "RESULT track_perturbed updates=48 start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
-      mean_start, share_design, mean_design, share_double, mean_double,
-      mean_design - mean_double, MATCH_DB, TARGET_SHARE);
-  if (mean_design >= mean_start) fail("tracking did not lower the residual");
-  if (share_design < TARGET_SHARE) fail("under 95 % of pairs at -45 dB after tracking");
-  if (mean_design - mean_double > MATCH_DB || mean_double - mean_design > MATCH_DB) begin
-    fail("mean residual more than 1 dB from the double-precision run");
-  end
+      "RESULT track_perturbed updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
+      setup.updates, clean.mean_start, clean.share, clean.mean, share_double, mean_double,
+      clean.mean - mean_double, MATCH_DB, TARGET_SHARE);
+  track_check_clean(clean, mean_double);
 
   // the same start again, with impulses 20 dB above the clean floor
   apply_reset(8);
-  track_run(start, 1'b1, clean_floor + IMPULSE_ABOVE_DB, unused_start, unused_share,
-            impulse_mean, unused_floor, hits);
+  track_run(setup, start, 1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
   $display(
       "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d",
-      mean_design, impulse_mean, impulse_mean - mean_design, ROBUST_DB, clean_floor,
-      clean_floor + IMPULSE_ABOVE_DB, hits);
-  if (hits == 0) fail("no impulse hit a sync symbol");
-  if (impulse_mean - mean_design > ROBUST_DB) begin
-    fail("residual after tracking with impulses more than 1 dB above the clean run");
-  end
+      clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
+      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits);
+  track_check_impulse(clean, impulse);
+endtask
+
+// Tracking from near convergence, every coefficient at 98 % of its first-order
+// estimate at scale 4, and 96 sync symbols in all
+task automatic test_track_near();
+  /*verilator no_inline_task*/
+  track_setup_t  setup;
+  track_result_t clean;
+  track_result_t impulse;
+  rng_t          start;
+  real           share_double;
+  real           mean_double;
+
+  setup = '{
+      tones: min_int(NEAR_TONES, MAX_TONES),
+      scale: NEAR_SCALE,
+      first_order: NEAR_FIRST_ORDER,
+      perturb: 0,
+      updates: NEAR_SYNCS - SEEDING_SYNCS
+  };
+  start = rng;
+  track_run(setup, start, 1'b0, 0.0, clean);
+  share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
+  mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
+  $display(
+      "RESULT track_near updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f gated_rows=%0d",
+      setup.updates, clean.mean_start, clean.share, clean.mean, share_double, mean_double,
+      clean.mean - mean_double, MATCH_DB, TARGET_SHARE, clean.gated);
+  track_check_clean(clean, mean_double);
+
+  apply_reset(8);
+  track_run(setup, start, 1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
+  $display(
+      "RESULT track_near_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d gated_rows=%0d gated_clean_rows=%0d",
+      clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
+      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits, impulse.accepted_hits, impulse.gated,
+      impulse.gated_clean);
+  track_check_impulse(clean, impulse);
 endtask
 
 // ----------------------------------------------------------------------------
