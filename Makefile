@@ -204,13 +204,14 @@ test-one:
 # ============================================================================
 # Robustness over seeds
 # ============================================================================
-# The impulse figures of robust and track_perturbed over seeds 1 to
-# ROBUST_SEEDS, outside the per-landing checks. Each run must pass or fail
+# The impulse figures of robust, track_perturbed and track_near over seeds 1
+# to ROBUST_SEEDS, outside the per-landing checks. Each run must pass or fail
 # only as the known-issues list says, and must print its figure.
-ROBUST_SEEDS ?= 32
+ROBUST_SEEDS ?= 64
 ROBUST_IDS   := $(foreach seed,$(shell seq 1 $(ROBUST_SEEDS)), \
                   robust.default.verilator.$(seed) track_perturbed.default.verilator.$(seed) \
-                  track_perturbed.min.verilator.$(seed))
+                  track_perturbed.min.verilator.$(seed) track_near.default.verilator.$(seed) \
+                  track_near.min.verilator.$(seed))
 
 .PHONY: robust-seeds
 robust-seeds: $(ROBUST_IDS:%=$(LOG_DIR)/%.log)

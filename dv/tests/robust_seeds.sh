@@ -13,7 +13,8 @@ table=$2
 shift 2
 
 limit_db=1.0
-columns=(robust.default track_perturbed.default track_perturbed.min)
+columns=(robust.default track_perturbed.default track_perturbed.min track_near.default
+         track_near.min)
 results=${table%.txt}.results.txt
 runs=${table%.txt}.runs.txt
 status=0
@@ -28,6 +29,7 @@ grep -E "^FAIL |passed, " "$runs"
 figure() {
   local id=$1 kind=track_impulse
   [[ $id == robust.* ]] && kind=robust_impulse
+  [[ $id == track_near.* ]] && kind=track_near_impulse
   awk -v id="$id" -v kind="$kind" '$1 == id && $2 == kind {
       for (i = 3; i <= NF; i++) if ($i ~ /^difference_db=-?[0-9]+\.[0-9]+$/) {
         sub(/^difference_db=/, "", $i); print $i; exit } }' "$results"
