@@ -144,6 +144,8 @@ checks every egress beat in every test.
    track_perturbed         Tracking from a perturbed start with taps from the direct paths within 1 dB of
                            the double-precision run, then the same start with impulses 20 dB above the
                            clean run's error floor on 10 % of sync symbols within 1 dB of the clean run
+   track_near              As track_perturbed, from 98 % of the first-order estimate on 6 tones at scale
+                           4 over 96 sync symbols
    reset_mid_pass          Reset while a pass runs, no coefficient write after it, transfers in the first
                            cycle after it
    robust                  Every line joins from zero with taps from the direct paths, then 64 updates.
@@ -245,16 +247,16 @@ checks every egress beat in every test.
                            the line's row and column zero on all 8 tones when it becomes ACTIVE
    ======================  ================================================================================
 
-The channel tests (track_perturbed, mask_converged, robust and the join
-acceptance tests) all write the update settings listed with the measured
+The channel tests (track_perturbed, track_near, mask_converged, robust and the
+join acceptance tests) all write the update settings listed with the measured
 results of the README, so that every figure there holds for one register
 configuration.
 
-``make robust-seeds`` runs robust and track_perturbed (default and minimal
-builds) over seeds 1 to 32 and reports the impulse figure of every seed with
-the worst and best of each, which the README lists. It accepts only the
-listed 1 dB miss, and fails on any other error or a missing figure. ``make
-test`` runs seed 1 only.
+``make robust-seeds`` runs robust, and track_perturbed and track_near in the
+default and minimal builds, over seeds 1 to 64 and reports the impulse figure
+of every seed with the worst and best of each, which the README lists. It
+accepts only the listed 1 dB miss, and fails on any other error or a missing
+figure. ``make test`` runs seed 1 only.
 
 The test target counts a run as passed when it prints its pass line and no
 error. A failing run listed in the known-issues list (``dv/tests``) is counted
