@@ -810,9 +810,10 @@ task automatic test_track_perturbed();
   apply_reset(8);
   track_run(setup, start, 1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
   $display(
-      "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d",
+      "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d gated_rows=%0d gated_clean_rows=%0d",
       clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
-      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits);
+      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits, impulse.accepted_hits, impulse.gated,
+      impulse.gated_clean);
   track_check_impulse(clean, impulse);
 endtask
 
