@@ -364,7 +364,7 @@ instance, so it has no coverage points and needs no exclusion.
 5.3 Results
 -----------
 
-``make coverage`` merged the 219 Verilator runs of both blocks' test lists
+``make coverage`` merged the 221 Verilator runs of both blocks' test lists
 in the 2-core whole run of the final tree (Section 9.3), the listed known
 failures included, and counted source lines and branches under rtl/. The
 canceller's RTL has 99.2 % of its lines (1,106 of 1,115) and 99.7 % of its
@@ -775,26 +775,22 @@ and 722 s of CPU time for the three builds and the 44 runs, at a load near
 9.3 Whole Runs
 --------------
 
-Each run below was made with nothing else running, in a fresh clone with an
-empty HOME and an empty compiler cache. The 2-core run is of the final tree.
-The 8-core run is of the tree before it, which differs in one coverage
-exclusion line only, and it failed only at that line's check. Both runs meet
-their aims.
+Each run below was made of the final sources, before its figures were entered
+here, with nothing else running, in a fresh clone with an empty HOME and an
+empty compiler cache. Both runs meet their aims. The CPU time of the 2-core
+run was not measured.
 
 .. table:: Whole per-landing run times
 
-   ==================  ========  ========  ========
-   Cores               Wall      CPU       Aim
-   ==================  ========  ========  ========
-   8                   1,176 s   9,160 s   1,800 s
-   2 (taskset 0,1)     3,490 s   6,936 s   4,500 s
-   ==================  ========  ========  ========
+   ==================  ========  ============  ========
+   Cores               Wall      CPU           Aim
+   ==================  ========  ============  ========
+   8                   718 s     5,576 s       1,800 s
+   2 (taskset 0,1)     2,852 s   not measured  4,500 s
+   ==================  ========  ============  ========
 
-In both runs ``make test`` ended with 255 passed and 5 failed, the five being
-listed known failures (robust, track_perturbed in the default and minimal
-builds, join_strong seeds 1 and 2). Every formal task passed and ``make
-mutants`` gave 60 passed and 0 failed in both. In the 2-core run coverage,
-lint and elaboration passed too. That run kept both cores busy for 99 % of its
-time, so its length follows the CPU time of the parts and not the longest
-single part. The 8-core run took more CPU time for the same work, because its
-eight jobs share the machine's memory and caches.
+In both runs ``make test`` ended with 255 passed and 7 failed, the seven being
+listed known failures (robust, track_perturbed and track_near in the default
+and minimal builds, join_strong seeds 1 and 2). Every formal task passed and
+``make mutants`` gave 60 passed and 0 failed. Coverage, lint and elaboration
+passed too.
