@@ -780,79 +780,59 @@ task automatic track_check_impulse(input track_result_t clean, input track_resul
   end
 endtask
 
-task automatic test_track_perturbed();
+// Clean run against the double-precision run, then the same start from reset
+// with impulses 20 dB above the clean floor against the clean run
+task automatic track_test(input string clean_kind, input string impulse_kind,
+                          input track_setup_t setup);
   /*verilator no_inline_task*/
-  track_setup_t  setup;
   track_result_t clean;
   track_result_t impulse;
   rng_t          start;
   real           share_double;
   real           mean_double;
 
-  setup = '{
-      tones: min_int(32, MAX_TONES),
-      scale: 0,
-      first_order: 0.0,
-      perturb: PERTURB_LSB,
-      updates: PERTURB_UPDATES
-  };
   start = rng;
   track_run(setup, start, 1'b0, 0.0, clean);
   share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
   mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
   $display(
-      "RESULT track_perturbed updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f",
-      setup.updates, clean.mean_start, clean.share, clean.mean, share_double, mean_double,
-      clean.mean - mean_double, MATCH_DB, TARGET_SHARE);
+      "RESULT %s updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f gated_rows=%0d",
+      clean_kind, setup.updates, clean.mean_start, clean.share, clean.mean, share_double,
+      mean_double, clean.mean - mean_double, MATCH_DB, TARGET_SHARE, clean.gated);
   track_check_clean(clean, mean_double);
 
-  // the same start again, with impulses 20 dB above the clean floor
   apply_reset(8);
   track_run(setup, start, 1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
   $display(
-      "RESULT track_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d gated_rows=%0d gated_clean_rows=%0d",
-      clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
-      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits, impulse.accepted_hits, impulse.gated,
-      impulse.gated_clean);
+      "RESULT %s clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d gated_rows=%0d gated_clean_rows=%0d",
+      impulse_kind, clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB,
+      clean.floor_level, clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits,
+      impulse.accepted_hits, impulse.gated, impulse.gated_clean);
   track_check_impulse(clean, impulse);
+endtask
+
+task automatic test_track_perturbed();
+  /*verilator no_inline_task*/
+  track_test("track_perturbed", "track_impulse", '{
+      tones: min_int(32, MAX_TONES),
+      scale: 0,
+      first_order: 0.0,
+      perturb: PERTURB_LSB,
+      updates: PERTURB_UPDATES
+  });
 endtask
 
 // Tracking from near convergence, every coefficient at 98 % of its first-order
 // estimate at scale 4, and 96 sync symbols in all
 task automatic test_track_near();
   /*verilator no_inline_task*/
-  track_setup_t  setup;
-  track_result_t clean;
-  track_result_t impulse;
-  rng_t          start;
-  real           share_double;
-  real           mean_double;
-
-  setup = '{
+  track_test("track_near", "track_near_impulse", '{
       tones: min_int(NEAR_TONES, MAX_TONES),
       scale: NEAR_SCALE,
       first_order: NEAR_FIRST_ORDER,
       perturb: 0,
       updates: NEAR_SYNCS - SEEDING_SYNCS
-  };
-  start = rng;
-  track_run(setup, start, 1'b0, 0.0, clean);
-  share_double = cwk_chan_fraction_below(CHAN_DOUBLE, TARGET_DB);
-  mean_double  = cwk_chan_mean_residual_db(CHAN_DOUBLE);
-  $display(
-      "RESULT track_near updates=%0d start_mean_db=%0.2f design_share_45db=%0.3f design_mean_db=%0.2f double_share_45db=%0.3f double_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f target_share=%0.2f gated_rows=%0d",
-      setup.updates, clean.mean_start, clean.share, clean.mean, share_double, mean_double,
-      clean.mean - mean_double, MATCH_DB, TARGET_SHARE, clean.gated);
-  track_check_clean(clean, mean_double);
-
-  apply_reset(8);
-  track_run(setup, start, 1'b1, clean.floor_level + IMPULSE_ABOVE_DB, impulse);
-  $display(
-      "RESULT track_near_impulse clean_mean_db=%0.2f impulse_mean_db=%0.2f difference_db=%0.2f limit_db=%0.1f error_floor_db=%0.2f impulse_db=%0.2f impulse_rows=%0d accepted_impulse_rows=%0d gated_rows=%0d gated_clean_rows=%0d",
-      clean.mean, impulse.mean, impulse.mean - clean.mean, ROBUST_DB, clean.floor_level,
-      clean.floor_level + IMPULSE_ABOVE_DB, impulse.hits, impulse.accepted_hits, impulse.gated,
-      impulse.gated_clean);
-  track_check_impulse(clean, impulse);
+  });
 endtask
 
 // ----------------------------------------------------------------------------
